@@ -1,0 +1,40 @@
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+PYTHON ?= python3
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+BUILD := build
+VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+TOP_PARAMS ?=
+
+.PHONY: all test lint elab model unit top clean
+
+all: lint test elab
+
+# one unit test: dv/unit/$(T)/tb_$(T).sv, optional gen.py before and check.py after
+unit:
+	@mkdir -p $(BUILD)/unit/$(T)
+	@if [ -f dv/unit/$(T)/gen.py ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
+	$(VERILATOR) $(VFLAGS) -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) --top-module tb_$(T) \
+	  -Mdir $(BUILD)/unit/$(T)/obj > $(BUILD)/unit/$(T)/build.log 2>&1 || (tail -30 $(BUILD)/unit/$(T)/build.log; exit 1)
+	cd $(BUILD)/unit/$(T) && ./obj/Vtb_$(T) +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) | tee sim.log
+	@grep -q "TEST PASSED" $(BUILD)/unit/$(T)/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/unit/$(T)/sim.log
+	@if [ -f dv/unit/$(T)/check.py ]; then $(PYTHON) dv/unit/$(T)/check.py $(BUILD)/unit/$(T); fi
+
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+lint:
+	$(VERILATOR) --lint-only -Wall -f rtl/mh.f --top-module mh_bdm $(TOP_PARAMS)
+	$(VERILATOR) --lint-only -Wall -f rtl/mh.f --top-module mh_bdm -GENABLE_256QAM=0 -GENABLE_ENC=0
+	slang -q -f rtl/mh.f --top mh_bdm
+
+elab:
+	yosys -q -s syn/elab.ys
+
+model:
+	$(MAKE) -C dv/murphi
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,857 @@
+Mohair-BDM interface specification
+==================================
+
+Mohair-BDM (top module ``mh_bdm``) receives four SC-FDMA carriers, decodes the
+jobs that the host posts in a descriptor ring and writes decoded transport
+blocks, HARQ soft buffers and completions to memory through one AXI4 master.
+Everything runs on one clock ``i_clk`` of 399.36 MHz with one synchronous
+active-low reset ``i_rst_n``. This document gives everything that is seen at
+the ports and registers. Types and constants named here are in ``mh_pkg``.
+
+Ports
+-----
+
+Packed arrays are indexed by carrier ``c`` (0 to 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - meaning
+   * - ``i_clk``
+     - 1
+     - in
+     - clock, 399.36 MHz
+   * - ``i_rst_n``
+     - 1
+     - in
+     - synchronous reset, active low
+   * - ``i_car_tvalid``
+     - 4
+     - in
+     - carrier sample valid
+   * - ``o_car_tready``
+     - 4
+     - out
+     - carrier ready, low only in reset
+   * - ``i_car_tdata``
+     - 4 x 32
+     - in
+     - bits 15:0 I, bits 31:16 Q, two's complement
+   * - ``i_car_tuser``
+     - 4 x 11
+     - in
+     - bit 0 subframe marker, bits 10:1 subframe number (valid with the marker)
+   * - ``i_axil_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     -
+     - in/out
+     - AXI4-Lite slave, 16-bit address, 32-bit data, no ``prot``
+   * - ``o_axi_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     -
+     - in/out
+     - AXI4 master, 40-bit address, 256-bit data, 6-bit ID, INCR bursts only
+   * - ``o_irq``
+     - 1
+     - out
+     - level interrupt, high while any enabled cause is pending
+
+The AXI4-Lite signals are ``i_axil_awaddr``, ``i_axil_awvalid``,
+``o_axil_awready``, ``i_axil_wdata``, ``i_axil_wstrb``, ``i_axil_wvalid``,
+``o_axil_wready``, ``o_axil_bresp``, ``o_axil_bvalid``, ``i_axil_bready``,
+``i_axil_araddr``, ``i_axil_arvalid``, ``o_axil_arready``, ``o_axil_rdata``,
+``o_axil_rresp``, ``o_axil_rvalid`` and ``i_axil_rready``. The AXI4 master
+signals are ``o_axi_awid``, ``o_axi_awaddr``, ``o_axi_awlen``,
+``o_axi_awsize``, ``o_axi_awburst``, ``o_axi_awvalid``, ``i_axi_awready``,
+``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``, ``o_axi_wvalid``,
+``i_axi_wready``, ``i_axi_bid``, ``i_axi_bresp``, ``i_axi_bvalid``,
+``o_axi_bready``, ``o_axi_arid``, ``o_axi_araddr``, ``o_axi_arlen``,
+``o_axi_arsize``, ``o_axi_arburst``, ``o_axi_arvalid``, ``i_axi_arready``,
+``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``, ``i_axi_rlast``,
+``i_axi_rvalid`` and ``o_axi_rready``.
+
+Every master burst has ``awsize``/``arsize`` of 5 (32 bytes), INCR type, at
+most 16 beats and never crosses a 4 KB boundary. Every address is 32-byte
+aligned. The two upper ID bits name the requester (0 control, 1 HARQ, 2
+output, 3 encoder), so responses may return in any order between requesters.
+Within one requester, responses to one ID return in order.
+
+Build and size parameters
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``ENABLE_256QAM``
+     - 1
+     - 0 removes the 256QAM demapper; such descriptors are ILLEGAL
+   * - ``ENABLE_ENC``
+     - 1
+     - 0 removes the encoder; encode descriptors are ILLEGAL
+   * - ``N_ENGINES``
+     - 16
+     - turbo decoder engines (power of two)
+   * - ``N_PROCESSES``
+     - 2048
+     - HARQ processes
+   * - ``N_JOB_SLOTS``
+     - 64
+     - job slots
+
+The ``BUILD`` register reports the parameters.
+
+Carrier streams
+---------------
+
+A carrier delivers complex samples at nominally 30.72 Msps on the block clock.
+The stream has no back-pressure in operation: ``o_car_tready`` is low only while
+``i_rst_n`` is low, and faster delivery is allowed while the carrier's ring has
+space. The sample with ``tuser[0]`` set is the subframe marker. It carries the
+air subframe number in ``tuser[10:1]``, which counts modulo 1,024. The ingress
+lane loads the carrier's subframe number from each marker, so a lost marker
+affects only the subframes around it.
+
+A subframe has 30,720 samples and 14 symbols. Symbol ``l`` consists of a cyclic
+prefix of ``CP_LONG`` samples for ``l`` = 0 and 7 and ``CP_SHORT`` samples
+otherwise, followed by 2,048 samples that go to the FFT. The defaults are 160
+and 144, and the lengths must satisfy ``2*CP_LONG + 12*CP_SHORT = 2048``. The
+subframe window starts ``TOFF`` samples after its marker sample, with ``TOFF``
+a signed register value from -1,024 to 1,023. Ingress counts accepted samples
+from the window start, so the window of a negative ``TOFF`` starts before the
+marker that names it, and the first window after a carrier is enabled is
+dropped when it would have started before the enable.
+
+Each accepted sample is multiplied by ``exp(-j*2*pi*phi/2^32)`` where ``phi``
+is the carrier's 32-bit NCO phase. The phase advances by ``NCO_FREQ`` on every
+accepted sample, cyclic prefix included, and is zero for the first sample
+after the carrier is enabled. A carrier frequency offset of ``df`` Hz is
+removed with ``NCO_FREQ = round(df / 30.72e6 * 2^32) mod 2^32``.
+
+Ingress errors:
+
+* overrun: a sample arrives while the carrier's ring is full, or more than
+  30,720 samples arrive between two markers;
+* underrun: a marker arrives after fewer than 30,720 samples since the last
+  marker, or no sample arrives for more than ``GAP`` cycles while the carrier
+  is enabled.
+
+Either sets its sticky bit in ``CAR_STATUS``, raises the interrupt cause and
+marks the subframe in progress bad. Every job of a bad subframe ends as
+FRONT_END_ERROR.
+
+Air format
+----------
+
+The format follows the structure of the LTE uplink shared channel. Where this
+section is silent, the usual LTE rule applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - definition
+   * - subcarriers
+     - 1,200 used; subcarrier ``k`` is FFT bin ``(k - 600) mod 2048``; no DC null
+   * - allocation
+     - subcarriers ``12*RB_START`` to ``12*(RB_START + M) - 1``, with ``M = 2^a*3^b*5^c``, 1 <= M <= 100, ``RB_START + M <= 100``
+   * - reference symbols
+     - symbols 3 and 10
+   * - data symbols
+     - 0 to 2, 4 to 9 and 11 to 13, in that order; ``G = 144*M*Qm`` coded bits
+   * - modulation
+     - Gray-mapped LTE constellations, unit mean power: QPSK ``(1-2b0, 1-2b1)/sqrt(2)``, 16QAM ``I = (1-2b0)(1+2b2)``, ``Q = (1-2b1)(1+2b3)`` over ``sqrt(10)``, 64QAM ``I = (1-2b0)(4-(1-2b2)(2-(1-2b4)))`` over ``sqrt(42)``, 256QAM ``I = (1-2b0)(8-(1-2b2)(4-(1-2b4)(2-(1-2b6))))`` over ``sqrt(170)``, Q likewise from the odd bits
+   * - transform precoding
+     - ``Z(k) = N^-1/2 * sum_i x(i) exp(-j*2*pi*i*k/N)``, ``N = 12M``, per data symbol, ``Z(k)`` on the ``k``-th allocated subcarrier
+   * - reference signal
+     - ``r(n) = exp(j*2*pi*N_CS*n/12) * exp(-j*2*pi*p(n mod N_ZC)/N_ZC)``, ``p(m) = q*m*(m+1)/2 mod N_ZC``, ``N_ZC`` the largest prime below ``12M``, ``q`` = ``ZC_ROOT`` from 1 to ``N_ZC - 1``, ``N_CS`` from 0 to 11, ``n`` from 0 to ``12M - 1``
+   * - scrambling
+     - ``c(n)`` the length-31 Gold sequence with ``Nc = 1600``; ``c_init = SEED[SEED_IDX] xor (SUBFRAME << 9)`` on 31 bits; bit ``i`` of the job's ``G`` coded bits is inverted where ``c(i) = 1``
+   * - TB CRC
+     - 24 bits from polynomial A over the TB bits, register zero at start, no final inversion, first TB bit first
+   * - segmentation
+     - LTE rule with ``Z = 6144``; code block CRC from polynomial B when ``C > 1``, computed over the code block's filler and data bits; ``F`` filler bits of value 0 at the start of code block 0
+   * - turbo code
+     - two 8-state RSC encoders, feedback ``1+D^2+D^3``, feedforward ``1+D+D^3``, QPP interleaver ``pi(i) = (f1*i + f2*i^2) mod K`` from the ``QPP`` table, each encoder terminated separately; streams ``d0``, ``d1``, ``d2`` of ``K+4`` bits with the LTE tail arrangement
+   * - rate matching
+     - LTE sub-block interleavers with the ``COLPERM`` table, ``R = ceil((K+4)/32)``, ``ND = 32R - K - 4`` leading nulls, ``d2`` offset by one position; circular buffer of ``Kw = 96R``, systematic first, then ``v1`` and ``v2`` interlaced; ``Ncb = Kw``; ``k0 = R*RV_COL[RV]``; only the ``ND`` dummy positions are nulls and are skipped, so filler bits are sent like other bits (their ``d0`` and ``d1`` values are 0)
+   * - E per code block
+     - ``G' = 144M``, ``gamma = G' mod C``; ``E_r = Qm*floor(G'/C)`` for ``r < C - gamma``, else ``Qm*ceil(G'/C)``
+   * - bit order
+     - the ``E_r`` bits of code block 0, then code block 1, and so on; ``Qm`` consecutive bits form one symbol, ``b0`` first
+   * - soft values
+     - 6-bit two's complement from -31 to +31, positive means bit 0; one unit is 0.25 of the max-log LLR in nats
+
+Descriptor
+----------
+
+A descriptor is one 32-byte beat, eight little-endian 32-bit words, word 0 at
+the lowest address. Reserved fields are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 3:0
+     - ``OPCODE``
+     - 1 decode, 2 encode, anything else ILLEGAL
+   * - 0
+     - 5:4
+     - ``CARRIER``
+     - carrier 0 to 3
+   * - 0
+     - 7:6
+     - ``MODULATION``
+     - 0 QPSK, 1 16QAM, 2 64QAM, 3 256QAM (``Qm`` = 2, 4, 6, 8)
+   * - 0
+     - 9:8
+     - ``RV``
+     - redundancy version
+   * - 0
+     - 10
+     - ``NDI``
+     - new-data indicator
+   * - 0
+     - 31:16
+     - ``TAG``
+     - returned in the completion
+   * - 1
+     - 10:0
+     - ``HARQ_PROC``
+     - HARQ process
+   * - 1
+     - 25:16
+     - ``SUBFRAME``
+     - air subframe number
+   * - 1
+     - 29:26
+     - ``SEED_IDX``
+     - scrambling seed table entry
+   * - 2
+     - 6:0
+     - ``RB_START``
+     - first resource block
+   * - 2
+     - 14:8
+     - ``NUM_RB``
+     - M
+   * - 2
+     - 26:16
+     - ``ZC_ROOT``
+     - q
+   * - 2
+     - 31:28
+     - ``N_CS``
+     - cyclic shift
+   * - 3
+     - 17:0
+     - ``TB_SIZE``
+     - transport block bits without CRC
+   * - 4
+     - 31:0
+     - ``DEADLINE``
+     - value of ``TIME`` after which the job is LATE
+   * - 5
+     - 31:0
+     - ``OUT_ADDR_LO``
+     - output address, bits 31:0
+   * - 6
+     - 7:0
+     - ``OUT_ADDR_HI``
+     - output address, bits 39:32
+   * - 6
+     - 15:8
+     - ``IN_ADDR_HI``
+     - encode input address, bits 39:32
+   * - 7
+     - 31:0
+     - ``IN_ADDR_LO``
+     - encode input address, bits 31:0
+
+A descriptor is ILLEGAL, and is completed at once without taking a job slot,
+touching its HARQ process or issuing any other bus request, when any of these
+holds:
+
+* ``OPCODE`` is neither decode nor encode, or is encode in a build without the
+  encoder;
+* ``MODULATION`` is 256QAM in a build without 256QAM;
+* the carrier is not enabled in ``CAR_CTRL``;
+* ``NUM_RB`` is not of the form ``2^a*3^b*5^c`` from 1 to 100, or
+  ``RB_START + NUM_RB > 100``;
+* ``ZC_ROOT`` is 0 or not below ``N_ZC``, or ``N_CS > 11``;
+* ``TB_SIZE`` is below 8 or not a multiple of 8, or segmentation gives
+  ``C > 32``;
+* any code block has ``E_r > 96*(K_r + 4)``;
+* ``OUT_ADDR`` (or ``IN_ADDR`` of an encode job) is not 32-byte aligned;
+* the HARQ region of the process does not fit: ``C * 14336 > HARQ_STRIDE`` or
+  ``(HARQ_PROC + 1) * HARQ_STRIDE > HARQ_SIZE``;
+* the process is VALID with the same ``NDI`` and another ``TB_SIZE``.
+
+A descriptor whose process is owned by another job completes at once with
+PROCESS_BUSY and touches nothing.
+
+Completion
+----------
+
+A completion is one 32-byte beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 3:0
+     - ``STATUS``
+     - status code
+   * - 0
+     - 13:8
+     - ``SLOT``
+     - job slot used (0 for a job rejected before admission)
+   * - 0
+     - 31:16
+     - ``DESC_INDEX``
+     - descriptor ring index (with wrap bit) of the job
+   * - 1
+     - 6:0
+     - ``FLAGS``
+     - flags below
+   * - 2
+     - 10:0
+     - ``HARQ_PROC``
+     - from the descriptor
+   * - 2
+     - 25:16
+     - ``SUBFRAME``
+     - from the descriptor
+   * - 3
+     - 31:0
+     - ``CB_CRC_OK``
+     - bit ``r`` set when code block ``r`` passed its CRC
+   * - 4
+     - 7:0
+     - ``NUM_CB``
+     - C
+   * - 4
+     - 23:16
+     - ``MAX_ITER``
+     - largest number of full iterations of any code block
+   * - 5
+     - 15:0
+     - ``NOISE_VAR``
+     - noise variance estimate, RE-store units squared, saturated
+   * - 5
+     - 31:16
+     - ``TIMING_OFFSET``
+     - timing-offset estimate, signed, 1/16 sample
+   * - 6
+     - 31:0
+     - ``FINISH_TIME``
+     - ``TIME`` when the completion was queued
+
+The ``TAG`` of the descriptor is not repeated; the host matches completions by
+``DESC_INDEX``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - status
+     - meaning
+   * - 0
+     - OK
+     - TB CRC passed
+   * - 1
+     - CRC_FAIL
+     - TB CRC failed, or a code block had no non-zero soft value
+   * - 2
+     - ILLEGAL
+     - rejected by validation
+   * - 3
+     - PROCESS_BUSY
+     - process owned by another job
+   * - 4
+     - DESC_ERROR
+     - bus error on the descriptor read
+   * - 5
+     - FRONT_END_ERROR
+     - the subframe was marked bad by ingress
+   * - 6
+     - LATE
+     - deadline passed, or the subframe was no longer in the RE store
+   * - 7
+     - DECODER_TIMEOUT
+     - watchdog
+   * - 8
+     - PARITY_ERROR
+     - parity error in a soft-value memory
+   * - 9
+     - OUTPUT_ERROR
+     - bus error on an output write
+   * - 10
+     - ABORTED
+     - carrier abort
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag bit
+     - name
+     - meaning
+   * - 0
+     - FETCH_ERROR
+     - a HARQ read returned an error; the block was decoded uncombined
+   * - 1
+     - WRITE_ERROR
+     - a HARQ write-back returned an error; the process was invalidated
+   * - 2
+     - NO_STORED_DATA
+     - NEW mode on an EMPTY process whose stored NDI equals the descriptor's
+   * - 3
+     - RETX
+     - the job combined with the stored buffer
+   * - 4
+     - DISABLED
+     - the process was disabled; nothing was read or written
+   * - 5
+     - RETRIED
+     - this completion needed more than one write
+   * - 6
+     - ALL_ZERO
+     - a code block had no non-zero soft value and was reported failed
+
+Rings
+-----
+
+The descriptor ring and the completion ring each have ``2^n`` entries of 32
+bytes (``n`` from 1 to 12 in ``*_SIZE``) at a 32-byte aligned base. Indices
+run from 0 to ``2^(n+1) - 1``; bit ``n`` is the wrap bit. A ring is empty when
+producer equals consumer and full when they differ only in the wrap bit.
+
+The host writes ``DESC_PROD`` and ``CPL_CONS``; the block writes ``DESC_CONS``
+and ``CPL_PROD``. While ``CTRL.ENABLE`` is set and a job slot is free, the block
+reads descriptors in ring order, one 32-byte read each, and advances
+``DESC_CONS`` after each read returns. A read that returns an error consumes
+the entry and completes it as DESC_ERROR. Completions are written in the order
+in which jobs finish, each to entry ``CPL_PROD``, only while the ring is not
+full. ``CPL_PROD`` advances over an entry only after its write response is
+OKAY. Up to four completion writes can be outstanding. A write that returns
+an error is retried up to four times; when all fail the completion ring halts
+with the completion held, ``STATUS.CPL_HALTED`` and its interrupt cause are
+set, and ``CTRL.RESUME`` restarts it with the held completion.
+
+A completion is written only after every output write and HARQ write-back of
+the job has been acknowledged.
+
+Job flow and ordering
+---------------------
+
+An admitted job takes a job slot and acquires its HARQ process. It waits until
+the RE store holds its whole subframe, then jobs enter the front end one at a
+time, oldest subframe end first and in ring order among jobs of one subframe.
+From the front end on, code blocks stay in order. Completions are written in
+the order in which jobs finish.
+
+The RE store keeps the two newest subframes of each carrier. A job whose
+subframe is older than both is LATE at once. ``SUBFRAME`` is compared modulo
+1,024: a job whose subframe is 2 to 511 behind the carrier's newest is LATE,
+and one that is ahead waits.
+
+``DEADLINE`` is compared with ``TIME`` every 64 cycles or less: the job is LATE
+once ``(TIME - DEADLINE) mod 2^32`` is from 1 to ``2^31 - 1``. A late job is
+killed wherever it is. A killed job's work is discarded, its HARQ process is
+invalidated and released, and its completion is written within 4,000 cycles of
+the event that ended it. A HARQ fetch or write-back error does not end the job;
+its completion is written at most 4,000 cycles later than without the error.
+No other job's output changes in any of these cases.
+
+HARQ processes
+--------------
+
+Each process entry holds its state (EMPTY or VALID), owner, ``NDI``,
+``TB_SIZE``, a disabled flag and an error mark. After reset every entry is
+EMPTY, not owned, not disabled and with ``NDI`` 0. A decode job acquires its
+process at admission:
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry at acquire
+     - outcome
+     - fetch
+     - write-back
+   * - owned by another job
+     - PROCESS_BUSY
+     -
+     -
+   * - disabled
+     - DISABLED mode
+     - no
+     - no; EMPTY at release
+   * - EMPTY, or VALID with another ``NDI``
+     - NEW mode
+     - no
+     - yes
+   * - VALID, same ``NDI``, same ``TB_SIZE``
+     - RETX mode
+     - yes
+     - yes
+   * - VALID, same ``NDI``, other ``TB_SIZE``
+     - ILLEGAL
+     -
+     -
+
+At release, a NEW or RETX job leaves the entry VALID with its ``NDI`` and
+``TB_SIZE``, unless the job was killed, a write-back failed or the entry was
+marked for invalidation, in which case it is EMPTY with the job's ``NDI``. A
+DISABLED job leaves it EMPTY. The process is released only after all its
+write-back responses have returned.
+
+Host commands in ``PROC_CMD`` act on one entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - entry not owned
+     - entry owned by a job
+   * - read (0)
+     - returns the entry in ``PROC_STATUS``
+     - the same
+   * - flush (1)
+     - EMPTY
+     - marked for invalidation; EMPTY at release; the job keeps its mode
+   * - disable (2)
+     - disabled and EMPTY
+     - disabled and marked for invalidation; the job keeps its mode
+   * - enable (3)
+     - not disabled
+     - not disabled; the mark stays
+
+A flush or disable followed by enable while a job owns the entry therefore
+still leaves the entry EMPTY, so the next job with the same ``NDI`` runs as
+NEW with NO_STORED_DATA.
+
+A HARQ fetch error marks the entry (``error mark``), abandons the combine pass
+of that code block, decodes the block from the new transmission alone and
+runs the rest of the job as NEW. A write-back error lets the decode finish and
+invalidates the entry at release. The error mark is cleared by the next NEW
+acquire.
+
+HARQ buffer layout
+------------------
+
+Code block ``r`` of process ``p`` is stored at ``HARQ_BASE + p*HARQ_STRIDE +
+r*14336``. ``HARQ_BASE`` and ``HARQ_STRIDE`` are multiples of 512 bytes. The
+area holds ``ceil((K+4)/14)`` beats. Beat ``n`` holds trellis steps ``14n`` to
+``14n+13``: step ``14n+j`` takes bits ``18j+17:18j``, with its ``d0`` soft
+value in the low 6 bits, then ``d1``, then ``d2``. Bits 255:252 are 0, as are
+steps past ``K+3``. A stored value is the saturated sum of every transmission
+combined since the process became VALID.
+
+Decoded output
+--------------
+
+Decoded TB bits are written from ``OUT_ADDR`` as ``TB_SIZE/8`` bytes, TB bit
+``8j`` in bit 7 of byte ``j``. Byte ``j`` sits in byte lane ``j mod 32`` of
+beat ``j/32``; the last beat has write strobes for the bytes written only. The
+TB CRC, code block CRCs and fillers are not written. The bytes are written
+whatever the CRC outcome, except for a job killed before its decode.
+
+Encode jobs write the ``G`` rate-matched bits (before scrambling) from
+``OUT_ADDR`` in the same bit order, reading the TB bytes from ``IN_ADDR`` in
+the layout of decoded output.
+
+Registers
+---------
+
+All registers are 32 bits at 32-bit aligned byte addresses. Access types are
+RW, RO, W1C (write one to clear) and W1S (write one to start, reads 0).
+Unused bits read 0. A read of an unmapped address returns 0 with OKAY, a
+write to it is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D484244
+     - identification
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - parameters
+     - bit 0 ``ENABLE_256QAM``, bit 1 ``ENABLE_ENC``, bits 12:8 ``N_ENGINES``, bits 23:16 log2 of ``N_PROCESSES``, bits 31:24 ``N_JOB_SLOTS``
+   * - 0x0008
+     - ``CTRL``
+     - RW, W1S
+     - 0
+     - bit 0 ``ENABLE`` (RW, admission), bit 1 ``RESUME`` (W1S)
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``INIT_DONE``, bit 1 ``CPL_HALTED``, bit 2 ``IDLE`` (no job in a slot)
+   * - 0x0010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``CPL``, bit 1 ``CPL_HALT``, bit 2 ``OVERRUN``, bit 3 ``UNDERRUN``, bit 4 ``PARITY``, bit 5 ``PROC_DONE``, bit 6 ``DESC_ERROR``
+   * - 0x0014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one bit per cause
+   * - 0x0018
+     - ``TIME``
+     - RO
+     - 0
+     - free-running cycle counter, wraps at 2^32
+   * - 0x0020
+     - ``DESC_BASE_LO``
+     - RW
+     - 0
+     - descriptor ring base, bits 31:5 (bits 4:0 read 0)
+   * - 0x0024
+     - ``DESC_BASE_HI``
+     - RW
+     - 0
+     - bits 7:0, base bits 39:32
+   * - 0x0028
+     - ``DESC_SIZE``
+     - RW
+     - 1
+     - bits 3:0, ``n`` for ``2^n`` entries
+   * - 0x002C
+     - ``DESC_PROD``
+     - RW
+     - 0
+     - bits 12:0, producer index with wrap bit
+   * - 0x0030
+     - ``DESC_CONS``
+     - RO
+     - 0
+     - consumer index with wrap bit
+   * - 0x0034
+     - ``CPL_BASE_LO``
+     - RW
+     - 0
+     - completion ring base, bits 31:5
+   * - 0x0038
+     - ``CPL_BASE_HI``
+     - RW
+     - 0
+     - bits 7:0
+   * - 0x003C
+     - ``CPL_SIZE``
+     - RW
+     - 1
+     - bits 3:0
+   * - 0x0040
+     - ``CPL_PROD``
+     - RO
+     - 0
+     - producer index with wrap bit
+   * - 0x0044
+     - ``CPL_CONS``
+     - RW
+     - 0
+     - consumer index with wrap bit
+   * - 0x0050
+     - ``HARQ_BASE_LO``
+     - RW
+     - 0
+     - bits 31:9
+   * - 0x0054
+     - ``HARQ_BASE_HI``
+     - RW
+     - 0
+     - bits 7:0
+   * - 0x0058
+     - ``HARQ_STRIDE``
+     - RW
+     - 0
+     - bytes per process, bits 23:9
+   * - 0x005C
+     - ``HARQ_SIZE``
+     - RW
+     - 0
+     - bytes in the HARQ window, bits 31:9 (window from ``HARQ_BASE``)
+   * - 0x0060
+     - ``PROC_CMD``
+     - W
+     - 0
+     - bits 10:0 process, bits 13:12 command; a write starts the command
+   * - 0x0064
+     - ``PROC_STATUS``
+     - RO
+     - 0
+     - bit 0 ``BUSY``, bit 1 ``VALID``, bit 2 ``OWNED``, bits 8:3 owner slot, bit 9 ``NDI``, bit 10 ``DISABLED``, bit 11 ``ERROR_MARK``, bit 12 ``INVALIDATE``
+   * - 0x0068
+     - ``PROC_TB_SIZE``
+     - RO
+     - 0
+     - ``TB_SIZE`` of the last read entry
+   * - 0x0070
+     - ``DEC_CTRL``
+     - RW
+     - 0x00010604
+     - bits 3:0 iteration cap (1 to 15, 0 reads back as 1), bits 11:8 extrinsic scale in eighths, bit 16 early stop; reset value: cap 6, scale 6, early stop on
+   * - 0x0074
+     - ``DEC_WATCHDOG``
+     - RW
+     - 0x000FFFFF
+     - bits 19:0, cycles allowed for one code block in the decoder
+   * - 0x0078
+     - ``PARITY_INJECT``
+     - RW
+     - 0
+     - bits 1:0 memory (0 staging, 1 decoder input, 2 extrinsic), bit 8 arm; the next write to that memory stores flipped parity, then bit 8 clears
+   * - 0x0080 + 0x20c
+     - ``CAR_CTRL``
+     - RW, W1S
+     - 0
+     - bit 0 ``ENABLE``, bit 1 ``ABORT`` (W1S)
+   * - 0x0084 + 0x20c
+     - ``CAR_CP``
+     - RW
+     - 0x00900A0
+     - bits 8:0 ``CP_LONG``, bits 24:16 ``CP_SHORT``
+   * - 0x0088 + 0x20c
+     - ``CAR_TOFF``
+     - RW
+     - 0
+     - bits 10:0, signed ``TOFF``
+   * - 0x008C + 0x20c
+     - ``CAR_NCO``
+     - RW
+     - 0
+     - ``NCO_FREQ``
+   * - 0x0090 + 0x20c
+     - ``CAR_GAP``
+     - RW
+     - 0x0100
+     - bits 15:0, underrun gap in cycles
+   * - 0x0094 + 0x20c
+     - ``CAR_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``OVERRUN``, bit 1 ``UNDERRUN``
+   * - 0x0098 + 0x20c
+     - ``CAR_SUBFRAME``
+     - RO
+     - 0
+     - bits 9:0 last subframe number loaded from a marker, bit 16 valid
+   * - 0x0100
+     - ``STAT_JOBS``
+     - RO
+     - 0
+     - completions written
+   * - 0x0104
+     - ``STAT_CRC_FAIL``
+     - RO
+     - 0
+     - completions with CRC_FAIL
+   * - 0x0108
+     - ``STAT_KILLED``
+     - RO
+     - 0
+     - completions of killed jobs
+   * - 0x010C
+     - ``STAT_CB``
+     - RO
+     - 0
+     - code blocks decoded
+   * - 0x0200
+     - ``CRC_POLY_A``
+     - RW
+     - 0x864CFB
+     - bits 23:0, coefficients of ``D^23`` to ``D^0``; ``D^24`` implied
+   * - 0x0204
+     - ``CRC_POLY_B``
+     - RW
+     - 0x800063
+     - the same for polynomial B
+   * - 0x0210 + 4v
+     - ``RV_COL[v]``
+     - RW
+     - not reset
+     - bits 4:0, start column of redundancy version ``v``
+   * - 0x0280 + 4i
+     - ``COLPERM[i]``
+     - RW
+     - not reset
+     - bits 4:0, column permutation, 32 entries
+   * - 0x0300 + 4i
+     - ``SEED[i]``
+     - RW
+     - not reset
+     - bits 30:0, scrambling seed, 16 entries
+   * - 0x0400 + 4i
+     - ``QPP[i]``
+     - RW
+     - not reset
+     - bits 12:0 ``f1``, bits 28:16 ``f2`` for block size index ``i`` (0 to 187)
+
+The block size of index ``i`` is ``40 + 8i`` for ``i < 60``, ``528 + 16(i - 60)``
+for ``i < 92``, ``1056 + 32(i - 92)`` for ``i < 124`` and ``2112 + 64(i - 124)``
+otherwise. The CRC polynomial registers reset to the LTE polynomials; the
+other tables hold unknown values after reset and must be written before
+``CTRL.ENABLE`` is set.
+
+Concurrent requests
+-------------------
+
+* A table written while jobs are in flight: a job or code block that has
+  already started may use old or new entries, and nothing else is affected.
+  The host writes the tables while no job is in a slot. A polynomial write
+  takes 32 cycles to reach the CRC engines.
+* A carrier's CP lengths and ``TOFF`` take effect at its next marker.
+  ``NCO_FREQ`` takes effect at the next sample. Clearing ``ENABLE`` stops the
+  lane at once and drops the partial subframe.
+* ``ABORT`` kills every job of the carrier that is in a slot at the time of
+  the write, each with ABORTED.
+* ``DESC_PROD`` may be written at any time; the block reads it before each
+  fetch. A value more than the ring size ahead of ``DESC_CONS`` is not checked.
+  ``CPL_CONS`` may be written at any time and frees entries at once.
+* Host process commands and job accesses to one entry are taken in the order
+  they reach the process table, with the outcomes given above. A command
+  written while ``PROC_STATUS.BUSY`` is set is dropped.
+* Two jobs never access one HARQ buffer at once, because a process has one
+  owner. A job's fetch starts after the previous owner's release, which
+  follows all its write responses.
+
+Reset
+-----
+
+``i_rst_n`` resets the whole block, the AXI4-Lite slave included. While it is
+low, every ready and valid output is low. After it rises, registers hold
+their reset values and every job, slot and HARQ lock is gone. The block then
+clears the process table and the staging buffers, which takes about 2,100
+cycles, and sets ``STATUS.INIT_DONE``. Until then no descriptor is fetched, no
+process command is taken and no master request is issued, although register
+accesses are served from the first cycle after reset. Responses to master
+requests issued before the reset must not be returned by the memory after it.
+Tables are not reset.
+
+Interrupts
+----------
+
+``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. ``CPL`` is set
+whenever a completion is written, ``PROC_DONE`` when a process command
+finishes, and the others as named.

@@ -1,0 +1,4 @@
+rtl/common/mh_pkg.sv
+rtl/common/mh_ram_sp.sv
+rtl/common/mh_ram_1r1w.sv
+rtl/common/mh_fifo.sv

@@ -1,0 +1,65 @@
+module mh_fifo #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4,
+    localparam int CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data,
+    output logic [CNT_W-1:0] o_count
+);
+
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [CNT_W-1:0] count_r;
+  logic push;
+  logic pop;
+
+  assign o_ready = (count_r != CNT_W'(DEPTH));
+  assign o_valid = (count_r != '0);
+  assign o_data = mem_r[rd_ptr_r];
+  assign o_count = count_r;
+  assign push = i_valid && o_ready;
+  assign pop = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (push) mem_r[wr_ptr_r] <= i_data;
+  end
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r <= '0;
+    end else begin
+      if (push) wr_ptr_r <= next_ptr(wr_ptr_r);
+      if (pop) rd_ptr_r <= next_ptr(rd_ptr_r);
+      case ({push, pop})
+        2'b10: count_r <= count_r + 1'b1;
+        2'b01: count_r <= count_r - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  a_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(o_data));
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/mh_bdm.sv
