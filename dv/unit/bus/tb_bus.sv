@@ -1,0 +1,305 @@
+module tb_bus;
+  import mh_pkg::*;
+
+  localparam int N = N_REQUESTERS;
+  localparam int MEM_WORDS = 8192;
+  localparam int BURSTS_PER_REQ = 60;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic [N-1:0] ar_valid, ar_ready, aw_valid, aw_ready, w_valid, w_ready, w_last, r_valid, b_valid;
+  logic [N-1:0][AXI_ADDR_W-1:0] ar_addr, aw_addr;
+  logic [N-1:0][7:0] ar_len, aw_len;
+  logic [N-1:0][REQ_ID_W-1:0] ar_id, aw_id;
+  logic [N-1:0][AXI_DATA_W-1:0] w_data;
+  logic [N-1:0][AXI_STRB_W-1:0] w_strb;
+  logic [AXI_DATA_W-1:0] r_data;
+  logic [1:0] r_resp, b_resp;
+  logic r_last;
+  logic [REQ_ID_W-1:0] r_id, b_id;
+
+  logic [AXI_ID_W-1:0] awid, bid, arid, rid;
+  logic [AXI_ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready, arvalid, arready, rvalid, rready, rlast;
+  logic [AXI_DATA_W-1:0] wdata, rdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+
+  mh_bus u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ar_valid(ar_valid),
+      .o_ar_ready(ar_ready),
+      .i_ar_addr(ar_addr),
+      .i_ar_len(ar_len),
+      .i_ar_id(ar_id),
+      .o_r_valid(r_valid),
+      .o_r_data(r_data),
+      .o_r_resp(r_resp),
+      .o_r_last(r_last),
+      .o_r_id(r_id),
+      .i_aw_valid(aw_valid),
+      .o_aw_ready(aw_ready),
+      .i_aw_addr(aw_addr),
+      .i_aw_len(aw_len),
+      .i_aw_id(aw_id),
+      .i_w_valid(w_valid),
+      .o_w_ready(w_ready),
+      .i_w_data(w_data),
+      .i_w_strb(w_strb),
+      .i_w_last(w_last),
+      .o_b_valid(b_valid),
+      .o_b_resp(b_resp),
+      .o_b_id(b_id),
+      .o_axi_awid(awid),
+      .o_axi_awaddr(awaddr),
+      .o_axi_awlen(awlen),
+      .o_axi_awsize(awsize),
+      .o_axi_awburst(awburst),
+      .o_axi_awvalid(awvalid),
+      .i_axi_awready(awready),
+      .o_axi_wdata(wdata),
+      .o_axi_wstrb(wstrb),
+      .o_axi_wlast(wlast),
+      .o_axi_wvalid(wvalid),
+      .i_axi_wready(wready),
+      .i_axi_bid(bid),
+      .i_axi_bresp(bresp),
+      .i_axi_bvalid(bvalid),
+      .o_axi_bready(bready),
+      .o_axi_arid(arid),
+      .o_axi_araddr(araddr),
+      .o_axi_arlen(arlen),
+      .o_axi_arsize(arsize),
+      .o_axi_arburst(arburst),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(arready),
+      .i_axi_rid(rid),
+      .i_axi_rdata(rdata),
+      .i_axi_rresp(rresp),
+      .i_axi_rlast(rlast),
+      .i_axi_rvalid(rvalid),
+      .o_axi_rready(rready)
+  );
+
+  // memory: one 256-bit word per 32-byte address, pattern from the address
+  function automatic logic [AXI_DATA_W-1:0] pattern(input logic [AXI_ADDR_W-1:0] addr);
+    return {8{addr[31:0] ^ 32'h5a5a0000}};
+  endfunction
+
+  // every seventh burst answers slverr
+  function automatic logic is_error(input logic [AXI_ADDR_W-1:0] addr);
+    return ((addr >> 9) % 7) == 3;
+  endfunction
+
+  logic [AXI_DATA_W-1:0] mem[MEM_WORDS];
+  int errors = 0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // read side of the memory: queue of accepted bursts, random delay
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int len;
+    longint ready_at;
+  } burst_t;
+  burst_t rq[$];
+  burst_t wq[$];
+  int r_beat = 0;
+
+  always @(posedge clk) begin
+    arready <= ($urandom_range(99) >= 30);
+    awready <= ($urandom_range(99) >= 30);
+    wready <= ($urandom_range(99) >= 30);
+  end
+
+  always @(posedge clk) begin
+    if (arvalid && arready) rq.push_back('{arid, araddr, int'(arlen), cycle + $urandom_range(40, 5)});
+    if (awvalid && awready) wq.push_back('{awid, awaddr, int'(awlen), 0});
+  end
+
+  initial begin
+    rvalid = 1'b0;
+    forever begin
+      @(posedge clk);
+      rvalid <= 1'b0;
+      if (rq.size() > 0 && rq[0].ready_at <= cycle && $urandom_range(99) >= 20) begin
+        rvalid <= 1'b1;
+        rid <= rq[0].id;
+        rdata <= mem[(rq[0].addr>>5)+r_beat];
+        rresp <= is_error(rq[0].addr) ? 2'b10 : 2'b00;
+        rlast <= (r_beat == rq[0].len);
+        if (r_beat == rq[0].len) begin
+          r_beat = 0;
+          void'(rq.pop_front());
+        end else r_beat++;
+      end
+    end
+  end
+
+  int w_beat = 0;
+  logic [AXI_ID_W-1:0] b_pending[$];
+  always @(posedge clk) begin
+    bvalid <= 1'b0;
+    if (wvalid && wready) begin
+      if (wq.size() == 0) begin
+        $display("TEST FAILED: w beat without an address");
+        errors++;
+      end else begin
+        mem[(wq[0].addr>>5)+w_beat] <= wdata;
+        if (wlast != (w_beat == wq[0].len)) begin
+          $display("TEST FAILED: wlast at beat %0d of %0d", w_beat, wq[0].len);
+          errors++;
+        end
+        if (wlast) begin
+          b_pending.push_back(wq[0].id);
+          void'(wq.pop_front());
+          w_beat = 0;
+        end else w_beat++;
+      end
+    end
+    if (b_pending.size() > 0 && $urandom_range(99) >= 40) begin
+      bvalid <= 1'b1;
+      bid <= b_pending.pop_front();
+      bresp <= 2'b00;
+    end
+  end
+
+  // requesters: each reads its own region and writes another, then checks
+  int reads_done[N];
+  int writes_done[N];
+  int beats_seen[N];
+
+  for (genvar q = 0; q < N; q++) begin : g_req
+    logic [AXI_ADDR_W-1:0] base_rd;
+    logic [AXI_ADDR_W-1:0] base_wr;
+    int expect_len[$];
+    logic [AXI_ADDR_W-1:0] expect_addr[$];
+    int beat = 0;
+    assign base_rd = AXI_ADDR_W'(q * 32768);
+    assign base_wr = AXI_ADDR_W'(131072 + q * 32768);
+
+    initial begin
+      ar_valid[q] = 1'b0;
+      aw_valid[q] = 1'b0;
+      w_valid[q] = 1'b0;
+      w_last[q] = 1'b0;
+      reads_done[q] = 0;
+      writes_done[q] = 0;
+      @(posedge rst_n);
+      fork
+        begin : reads
+          for (int k = 0; k < BURSTS_PER_REQ; k++) begin
+            int len;
+            logic [AXI_ADDR_W-1:0] addr;
+            len = $urandom_range(15);
+            addr = base_rd + AXI_ADDR_W'(k * 512);
+            expect_len.push_back(len);
+            expect_addr.push_back(addr);
+            @(posedge clk);
+            ar_valid[q] <= 1'b1;
+            ar_addr[q] <= addr;
+            ar_len[q] <= 8'(len);
+            ar_id[q] <= REQ_ID_W'(k);
+            do @(posedge clk); while (!ar_ready[q]);
+            ar_valid[q] <= 1'b0;
+          end
+        end
+        begin : writes
+          for (int k = 0; k < BURSTS_PER_REQ; k++) begin
+            int len;
+            logic [AXI_ADDR_W-1:0] addr;
+            len = $urandom_range(15);
+            addr = base_wr + AXI_ADDR_W'(k * 512);
+            @(posedge clk);
+            aw_valid[q] <= 1'b1;
+            aw_addr[q] <= addr;
+            aw_len[q] <= 8'(len);
+            aw_id[q] <= REQ_ID_W'(k);
+            do @(posedge clk); while (!aw_ready[q]);
+            aw_valid[q] <= 1'b0;
+            for (int b = 0; b <= len; b++) begin
+              w_valid[q] <= 1'b1;
+              w_data[q] <= pattern(addr + AXI_ADDR_W'(b * 32)) ^ {AXI_DATA_W{1'b1}};
+              w_strb[q] <= '1;
+              w_last[q] <= (b == len);
+              do @(posedge clk); while (!w_ready[q]);
+            end
+            w_valid[q] <= 1'b0;
+            w_last[q] <= 1'b0;
+          end
+        end
+      join
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && r_valid[q]) begin
+
+        if (expect_addr.size() == 0) begin
+          $display("TEST FAILED: requester %0d got unexpected read data", q);
+          errors++;
+        end else begin
+          if (r_data !== pattern(expect_addr[0] + AXI_ADDR_W'(beat * 32))) begin
+            $display("TEST FAILED: requester %0d read data wrong at beat %0d", q, beat);
+            errors++;
+          end
+          if (r_resp !== (is_error(expect_addr[0]) ? 2'b10 : 2'b00)) begin
+            $display("TEST FAILED: requester %0d response code wrong", q);
+            errors++;
+          end
+          beats_seen[q]++;
+          if (r_last) begin
+            if (beat != expect_len[0]) begin
+              $display("TEST FAILED: requester %0d rlast at beat %0d of %0d", q, beat, expect_len[0]);
+              errors++;
+            end
+            void'(expect_len.pop_front());
+            void'(expect_addr.pop_front());
+            beat = 0;
+            reads_done[q]++;
+          end else beat++;
+        end
+      end
+      if (rst_n && b_valid[q]) writes_done[q]++;
+    end
+  end
+
+  initial begin
+    int all_done;
+    for (int a = 0; a < MEM_WORDS; a++) mem[a] = pattern(AXI_ADDR_W'(a * 32));
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int t = 0; t < 200000; t++) begin
+      @(posedge clk);
+      all_done = 1;
+      for (int q = 0; q < N; q++)
+        if (reads_done[q] != BURSTS_PER_REQ || writes_done[q] != BURSTS_PER_REQ) all_done = 0;
+      if (all_done) break;
+    end
+    if (!all_done) begin
+      $display("TEST FAILED: watchdog, traffic incomplete");
+      errors++;
+    end
+    // write data landed where it was addressed, in order
+    for (int q = 0; q < N; q++)
+      for (int k = 0; k < BURSTS_PER_REQ; k++) begin
+        logic [AXI_ADDR_W-1:0] addr;
+        addr = AXI_ADDR_W'(131072 + q * 32768 + k * 512);
+        if (mem[addr>>5] !== (pattern(addr) ^ {AXI_DATA_W{1'b1}})) begin
+          $display("TEST FAILED: write of requester %0d burst %0d not in memory", q, k);
+          errors++;
+        end
+      end
+    $display("bus: %0d reads and %0d writes per requester in %0d cycles", BURSTS_PER_REQ,
+             BURSTS_PER_REQ, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
