@@ -38,3 +38,7 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+-include dv/top/top.mk
+top-build:
+	@true

@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def unit_tests():
+    return sorted(p.name for p in (ROOT / "dv" / "unit").iterdir() if (p / f"tb_{p.name}.sv").exists())
+
+
+def top_tests():
+    listing = ROOT / "dv" / "top" / "tests.txt"
+    if not listing.exists():
+        return []
+    tests = []
+    for line in listing.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            tests.append(line.split())
+    return tests
+
+
+def known_failures():
+    listing = ROOT / "dv" / "known_failures.txt"
+    names = {}
+    if listing.exists():
+        for line in listing.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                names[name] = reason.strip()
+    return names
+
+
+def run(name, cmd, log_dir):
+    start = time.time()
+    log = log_dir / (name.replace("/", "_") + ".log")
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    return name, result.returncode == 0, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", type=int, default=2)
+    parser.add_argument("-k", "--filter", default="")
+    args = parser.parse_args()
+
+    log_dir = ROOT / "build" / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    jobs = [(f"unit/{name}", ["make", "-s", "unit", f"T={name}"]) for name in unit_tests()]
+    for entry in top_tests():
+        name, case = entry[0], entry[1] if len(entry) > 1 else entry[0]
+        plusargs = " ".join(entry[2:])
+        jobs.append((f"top/{name}", ["make", "-s", "top", f"T={case}", f"NAME={name}", f"PLUSARGS={plusargs}"]))
+    jobs = [job for job in jobs if args.filter in job[0]]
+
+    # the shared top-level simulator is built once before the cases run
+    if any(name.startswith("top/") for name, _ in jobs):
+        subprocess.run(["make", "-s", "top-build"], cwd=ROOT)
+
+    known = known_failures()
+    passed, failed, known_failed = [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        futures = [pool.submit(run, name, cmd, log_dir) for name, cmd in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, seconds, log = future.result()
+            if ok:
+                passed.append(name)
+                verdict = "PASS"
+            elif name in known:
+                known_failed.append(name)
+                verdict = "FAIL (known issue)"
+            else:
+                failed.append(name)
+                verdict = "FAIL"
+            print(f"{verdict:18s} {name:32s} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+
+    for name in known_failed:
+        print(f"known failing: {name}: {known[name]}")
+    for name in failed:
+        print(f"unexpected failure: {name}")
+    print(f"known issues: {len(known_failed)} listed tests failed as recorded in dv/known_failures.txt")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed or not passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
