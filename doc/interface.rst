@@ -541,6 +541,15 @@ A flush or disable followed by enable while a job owns the entry therefore
 still leaves the entry EMPTY, so the next job with the same ``NDI`` runs as
 NEW with NO_STORED_DATA.
 
+Acquires reach the process table in descriptor ring order. A host command is
+ordered against them where it reaches the table, so a flush written after a
+retransmission was admitted marks the entry for invalidation and does not
+change that job's mode. NDI must be toggled for a new transport block against
+the last job of the process that was granted; a job rejected with
+PROCESS_BUSY or ILLEGAL does not count, because the process never saw it. A
+host that toggles NDI twice while one of the two jobs is rejected makes a new
+block look like a retransmission of the stored one, and the block cannot tell.
+
 A HARQ fetch error marks the entry (``error mark``), abandons the combine pass
 of that code block, decodes the block from the new transmission alone and
 runs the rest of the job as NEW. A write-back error lets the decode finish and
