@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
 
-.PHONY: all test lint elab model unit top clean
+.PHONY: all test lint elab model unit top clean mutants
 
 all: lint test elab
 
@@ -26,8 +26,8 @@ test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
 
 lint:
-	$(VERILATOR) --lint-only -Wall -f rtl/mh.f --top-module mh_bdm $(TOP_PARAMS)
-	$(VERILATOR) --lint-only -Wall -f rtl/mh.f --top-module mh_bdm -GENABLE_256QAM=0 -GENABLE_ENC=0
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mh.f --top-module mh_bdm $(TOP_PARAMS)
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mh.f --top-module mh_bdm -GENABLE_256QAM=0 -GENABLE_ENC=0
 	slang -q -f rtl/mh.f --top mh_bdm
 
 elab:
@@ -42,3 +42,6 @@ clean:
 -include dv/top/top.mk
 top-build:
 	@true
+
+mutants:
+	$(PYTHON) scripts/mutants.py run -j $(JOBS)

@@ -156,6 +156,8 @@ def run_one(row):
             verdict = "SURVIVED"
         print(f"{row['id']:>3} {verdict:15s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}  [{test}]",
               flush=True)
+        if verdict == "does not build":
+            print(result.stdout[-2000:], result.stderr[-2000:])
         shutil.rmtree(work, ignore_errors=True)
         return verdict
 

@@ -127,6 +127,8 @@ module tb_bus;
     rvalid = 1'b0;
     forever begin
       @(posedge clk);
+      // a beat stays on the bus until it is taken
+      if (rvalid && !rready) continue;
       rvalid <= 1'b0;
       if (rq.size() > 0 && rq[0].ready_at <= cycle && $urandom_range(99) >= 20) begin
         rvalid <= 1'b1;
@@ -145,7 +147,7 @@ module tb_bus;
   int w_beat = 0;
   logic [AXI_ID_W-1:0] b_pending[$];
   always @(posedge clk) begin
-    bvalid <= 1'b0;
+    if (!bvalid || bready) bvalid <= 1'b0;
     if (wvalid && wready) begin
       if (wq.size() == 0) begin
         $display("TEST FAILED: w beat without an address");
@@ -163,7 +165,7 @@ module tb_bus;
         end else w_beat++;
       end
     end
-    if (b_pending.size() > 0 && $urandom_range(99) >= 40) begin
+    if ((!bvalid || bready) && b_pending.size() > 0 && $urandom_range(99) >= 40) begin
       bvalid <= 1'b1;
       bid <= b_pending.pop_front();
       bresp <= 2'b00;
