@@ -719,7 +719,7 @@ write to it is ignored.
    * - 0x0070
      - ``DEC_CTRL``
      - RW
-     - 0x00010604
+     - 0x00010606
      - bits 3:0 iteration cap (1 to 15, 0 reads back as 1), bits 11:8 extrinsic scale in eighths, bit 16 early stop; reset value: cap 6, scale 6, early stop on
    * - 0x0074
      - ``DEC_WATCHDOG``
@@ -739,7 +739,7 @@ write to it is ignored.
    * - 0x0084 + 0x20c
      - ``CAR_CP``
      - RW
-     - 0x00900A0
+     - 0x009000A0
      - bits 8:0 ``CP_LONG``, bits 24:16 ``CP_SHORT``
    * - 0x0088 + 0x20c
      - ``CAR_TOFF``
@@ -800,7 +800,7 @@ write to it is ignored.
      - ``RV_COL[v]``
      - RW
      - not reset
-     - bits 4:0, start column of redundancy version ``v``
+     - bits 6:0, start column of redundancy version ``v`` (0 to 95)
    * - 0x0280 + 4i
      - ``COLPERM[i]``
      - RW

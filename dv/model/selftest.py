@@ -1,0 +1,439 @@
+#!/usr/bin/env python3
+import os
+import sys
+import traceback
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import air  # noqa: E402
+import coding  # noqa: E402
+import rx  # noqa: E402
+import tables  # noqa: E402
+import turbo  # noqa: E402
+
+CHECKS = []
+
+
+def check(function):
+    CHECKS.append(function)
+    return function
+
+
+def noisy_llrs(streams, snr_db, rng):
+    sigma2 = 10 ** (-snr_db / 10)
+    return [2.0 * ((1.0 - 2.0 * s) + rng.normal(0, np.sqrt(sigma2), len(s))) / sigma2
+            for s in streams]
+
+
+@check
+def qpp_table_permutation_and_contention_free():
+    assert len(tables.block_sizes()) == 188
+    assert tables.block_sizes()[-1] == 6144
+    problems = tables.check_table()
+    assert not problems, problems[:5]
+
+
+@check
+def qpp_contention_check_can_fail():
+    # a linear interleaver with an even stride is no permutation, and swapping the values
+    # of steps 0 and 33 sends engines 0 and 1 to bank 1 at offset 0
+    assert not tables.is_permutation(np.arange(64) * 2 % 64)
+    pi = np.arange(128)
+    assert tables.is_contention_free(pi, 4)
+    pi[[0, 33]] = pi[[33, 0]]
+    assert not tables.is_contention_free(pi, 4)
+
+
+@check
+def qpp_search_reproduces_cache():
+    for k in (40, 1056, 3136):
+        f1, f2, _, _ = tables.search_qpp(k)
+        assert (f1, f2) == tables.qpp_params(k), (k, f1, f2)
+
+
+@check
+def encoder_tail_terminates():
+    rng = np.random.default_rng(3)
+    for k in (40, 6144):
+        f1, f2 = tables.qpp_params(k)
+        bits = rng.integers(0, 2, k, dtype=np.uint8)
+        d0, d1, d2 = turbo.turbo_encode(bits, f1, f2)
+        assert len(d0) == len(d1) == len(d2) == k + 4
+        assert np.array_equal(d0[:k], bits)
+
+        # zero input gives the zero codeword
+        zero = turbo.turbo_encode(np.zeros(k, dtype=np.uint8), f1, f2)
+        assert not any(stream.any() for stream in zero)
+
+
+@check
+def encode_decode_high_snr():
+    rng = np.random.default_rng(5)
+    for k in (40, 528, 1056, 4032, 6144):
+        f1, f2 = tables.qpp_params(k)
+        bits = rng.integers(0, 2, k, dtype=np.uint8)
+        streams = turbo.turbo_encode(bits, f1, f2)
+        hard, runs = turbo.maxlog_decode(*noisy_llrs(streams, 3.0, rng), f1, f2, 8)
+        assert np.array_equal(hard, bits), (k, int((hard != bits).sum()))
+
+
+@check
+def decoder_early_stop():
+    rng = np.random.default_rng(6)
+    k = 1056
+    f1, f2 = tables.qpp_params(k)
+    payload = rng.integers(0, 2, k - 24, dtype=np.uint8)
+    block = np.concatenate([payload, coding.crc_bits(payload, tables.crc_poly_a())])
+    streams = turbo.turbo_encode(block, f1, f2)
+    hard, runs = turbo.maxlog_decode(*noisy_llrs(streams, 6.0, rng), f1, f2, 8,
+                                     crc_check=lambda b: coding.crc_ok(b, tables.crc_poly_a()))
+    assert np.array_equal(hard, block) and runs < 8, runs
+
+
+@check
+def decoder_fails_without_parity():
+    rng = np.random.default_rng(7)
+    k = 1056
+    f1, f2 = tables.qpp_params(k)
+    bits = rng.integers(0, 2, k, dtype=np.uint8)
+    l0, l1, l2 = noisy_llrs(turbo.turbo_encode(bits, f1, f2), -3.0, rng)
+    hard, _ = turbo.maxlog_decode(l0, l1 * 0, l2 * 0, f1, f2, 8)
+    assert not np.array_equal(hard, bits)
+
+
+@check
+def bit_selection_bijection():
+    perm = tables.colperm()
+    assert sorted(perm) == list(range(32))
+    for k in tables.block_sizes():
+        buffer = coding.circular_buffer_map(k, perm)
+        used = buffer[buffer >= 0]
+        assert len(buffer) == 96 * (-(-(k + 4) // 32))
+        assert np.array_equal(np.sort(used), np.arange(3 * (k + 4))), k
+
+
+@check
+def rate_recovery_inverts_selection():
+    rng = np.random.default_rng(8)
+    for k in (40, 1056, 6080):
+        f1, f2 = tables.qpp_params(k)
+        streams = turbo.turbo_encode(rng.integers(0, 2, k, dtype=np.uint8), f1, f2)
+        for rv in range(4):
+            for e in (100, 3 * (k + 4), 7 * (k + 4) + 13):
+                sent = coding.rate_match(streams, e, rv)
+                soft = np.where(sent == 0, 1, -1)
+                total = coding.rate_recover(soft, k, rv)
+                counts = coding.rate_recover(np.ones(e, dtype=np.int64), k, rv)
+                assert counts.sum() == e
+                assert counts.max() - counts.min() <= 1 or e < 3 * (k + 4)
+                seen = counts > 0
+                expected = (1 - 2 * np.stack(streams).astype(np.int64)) * counts
+                assert np.array_equal(total[seen], expected[seen]), (k, rv, e)
+
+
+def reference_selection(streams, e, rv):
+    # sub-block interleaving and bit selection written out step by step, None for a null
+    perm = tables.colperm()
+    d = len(streams[0])
+    rows = -(-d // 32)
+    kpi = 32 * rows
+    nulls = kpi - d
+    y = [[None] * nulls + list(stream) for stream in streams]
+    v = [[], [], []]
+    for k in range(kpi):
+        column, row = perm[k // rows], k % rows
+        v[0].append(y[0][column + 32 * row])
+        v[1].append(y[1][column + 32 * row])
+        v[2].append(y[2][(column + 32 * row + 1) % kpi])
+    w = v[0] + [bit for pair in zip(v[1], v[2]) for bit in pair]
+    out = []
+    j = 0
+    k0 = rows * tables.rv_columns()[rv]
+    while len(out) < e:
+        bit = w[(k0 + j) % len(w)]
+        if bit is not None:
+            out.append(bit)
+        j += 1
+    return np.array(out, dtype=np.uint8)
+
+
+@check
+def bit_selection_against_reference():
+    rng = np.random.default_rng(12)
+    for k in (40, 528, 1056, 6080, 6144):
+        f1, f2 = tables.qpp_params(k)
+        streams = turbo.turbo_encode(rng.integers(0, 2, k, dtype=np.uint8), f1, f2)
+        for rv in range(4):
+            e = int(rng.integers(50, 4 * (k + 4)))
+            assert np.array_equal(coding.rate_match(streams, e, rv),
+                                  reference_selection(streams, e, rv)), (k, rv, e)
+
+
+@check
+def selection_starts_at_rv_column():
+    k = 1056
+    rows = -(-(k + 4) // 32)
+    buffer = coding.circular_buffer_map(k)
+    for rv, column in enumerate(tables.rv_columns()):
+        index = coding.selection_map(k, 10, rv)
+        start = rows * column
+        expected = [p for p in np.roll(buffer, -start) if p >= 0][:10]
+        assert list(index) == expected
+
+
+@check
+def crc_residue_zero():
+    rng = np.random.default_rng(9)
+    for poly in (tables.crc_poly_a(), tables.crc_poly_b()):
+        for length in (8, 1000, 6120):
+            bits = rng.integers(0, 2, length, dtype=np.uint8)
+            crc = coding.crc_bits(bits, poly)
+            assert coding.crc_ok(np.concatenate([bits, crc]), poly)
+            bits[length // 2] ^= 1
+            assert not coding.crc_ok(np.concatenate([bits, crc]), poly)
+
+
+@check
+def crc_against_polynomial_division():
+    # remainder of m(D) * D^24 by g(D) with plain integer arithmetic over GF(2)
+    rng = np.random.default_rng(10)
+    bits = rng.integers(0, 2, 77, dtype=np.uint8)
+    g = (1 << 24) | tables.crc_poly_a()
+    value = int("".join(map(str, bits)), 2) << 24
+    for shift in range(value.bit_length() - 25, -1, -1):
+        if value >> (shift + 24) & 1:
+            value ^= g << shift
+    crc = coding.crc_bits(bits, tables.crc_poly_a())
+    assert int("".join(map(str, crc)), 2) == value
+
+
+@check
+def segmentation_rules():
+    for tb in (8, 976, 6120, 6128, 8000, 30000, 97896):
+        seg = coding.segment(tb, 2, 100)
+        with_crc = tb + 24 + (24 * seg.num_cb if seg.num_cb > 1 else 0)
+        assert sum(seg.sizes) == with_crc + seg.filler
+        assert seg.c_plus + seg.c_minus == seg.num_cb
+        assert all(k in tables.block_sizes() for k in seg.sizes)
+        assert sum(seg.e) == 144 * 100 * 2
+    seg = coding.segment(8, 2, 1)
+    assert (seg.num_cb, seg.k_plus, seg.filler, seg.e) == (1, 40, 8, [288])
+    seg = coding.segment(8000, 2, 50)
+    assert (seg.num_cb, seg.k_plus, seg.k_minus, seg.c_minus, seg.filler) == (2, 4096, 4032, 1, 56)
+    blocks = coding.code_blocks(np.ones(8000, dtype=np.uint8))
+    assert [len(b) for b in blocks] == [4032, 4096]
+    assert not blocks[0][:56].any()
+    assert all(coding.crc_ok(b, tables.crc_poly_b()) for b in blocks)
+
+
+@check
+def gold_against_bitwise():
+    c_init = coding.c_init(tables.seeds()[3], 517)
+    length = 300
+    x1 = [1] + [0] * 30
+    x2 = [(c_init >> i) & 1 for i in range(31)]
+    for n in range(1600 + length):
+        x1.append(x1[n + 3] ^ x1[n])
+        x2.append(x2[n + 3] ^ x2[n + 2] ^ x2[n + 1] ^ x2[n])
+    expected = [x1[n + 1600] ^ x2[n + 1600] for n in range(length)]
+    assert list(coding.gold(c_init, length)) == expected
+    assert coding.c_init(0x7FFFFFFF, 1023) == 0x7FFFFFFF ^ (1023 << 9)
+
+
+@check
+def modulation_formulas():
+    bits = np.array([0, 1, 1, 0])
+    assert np.allclose(coding.modulate(bits, 4), (3 - 1j) / np.sqrt(10))
+    bits = np.array([1, 0, 1, 1, 0, 0])
+    # i from b0 b2 b4 = 1 1 0, q from b1 b3 b5 = 0 1 0
+    i = -(4 - (-1) * (2 - 1))
+    q = (4 - (-1) * (2 - 1))
+    assert np.allclose(coding.modulate(bits, 6), (i + 1j * q) / np.sqrt(42))
+    for qm in (2, 4, 6, 8):
+        points, labels = coding.constellation(qm)
+        assert abs(np.mean(np.abs(points) ** 2) - 1) < 1e-12
+        llr = coding.maxlog_llr(points, np.ones(len(points)) * 0.01, qm)
+        assert np.array_equal((llr < 0).astype(np.uint8), labels.reshape(-1))
+
+
+@check
+def reference_signal_phase():
+    # M = 1, N_ZC = 11, q = 1, m = 3: p = 6, so the element is exp(-j*2*pi*6/11)
+    rs = air.reference_signal(1, 1, 0)
+    assert np.isclose(rs[3], np.exp(-2j * np.pi * 6 / 11))
+    assert np.isclose(rs[11], rs[0])
+    for m in (1, 6, 75, 100):
+        assert np.allclose(np.abs(air.reference_signal(m, 1, 5)), 1)
+
+
+@check
+def transmit_scale_at_fft_output():
+    grid = air.SubframeGrid()
+    symbols = coding.modulate(np.zeros(2 * 12 * 12), 2).reshape(12, 12)
+    grid.place_job(0, 1, symbols, 1, 0)
+    signal = grid.time_signal()
+    start = air.symbol_starts()[3]
+    spectrum = np.fft.fft(signal[start:start + 2048]) / 2 ** 9
+    bins = air.bins_of_subcarriers(np.arange(12))
+    assert np.allclose(np.abs(spectrum[bins]), 256.0)
+
+
+@check
+def process_table_rules():
+    table = rx.ProcessTable(8)
+    desc = rx.Descriptor(harq_proc=2, ndi=0, tb_size=64)
+    assert table.acquire(desc, "a") == (None, "NEW", rx.NO_STORED_DATA)
+    assert table.acquire(desc, "b")[0] == rx.PROCESS_BUSY
+    table.release(desc, "NEW", [])
+    assert table.acquire(desc, "c") == (None, "RETX", rx.RETX)
+    table.release(desc, "RETX", [])
+    other = rx.Descriptor(harq_proc=2, ndi=0, tb_size=72)
+    assert table.acquire(other, "d")[0] == rx.ILLEGAL
+    toggled = rx.Descriptor(harq_proc=2, ndi=1, tb_size=72)
+    assert table.acquire(toggled, "e") == (None, "NEW", 0)
+
+    # flush while owned, then enable: EMPTY at release, next same-NDI job is NEW
+    table.flush(2)
+    table.enable(2)
+    table.release(toggled, "NEW", [])
+    assert table.acquire(toggled, "f") == (None, "NEW", rx.NO_STORED_DATA)
+    table.release(toggled, "NEW", [])
+
+    # disable: DISABLED mode, EMPTY afterwards
+    table.disable(2)
+    assert table.acquire(toggled, "g") == (None, "DISABLED", rx.DISABLED)
+    table.release(toggled, "DISABLED")
+    table.enable(2)
+    assert table.acquire(toggled, "h") == (None, "NEW", rx.NO_STORED_DATA)
+
+
+@check
+def harq_layout():
+    values = np.zeros((3, 44), dtype=np.int64)
+    values[0, 0], values[1, 0], values[2, 0] = -1, 31, -31
+    values[2, 43] = 5
+    beats = rx.harq_beats(values)
+    assert len(beats) == 4
+    assert beats[0] & 0x3FFFF == 0x3F | 31 << 6 | 0x21 << 12
+    assert beats[3] == 5 << (18 * 1 + 12)
+    assert all(beat >> 252 == 0 for beat in beats)
+    assert rx.harq_address(rx.Config(), 3, 1) == 0x40000000 + 3 * 4 * 14336 + 14336
+
+
+@check
+def validation_rules():
+    config = rx.Config()
+    good = dict(tb_size=64, num_rb=2, rb_start=10, zc_root=3)
+    assert rx.illegal_reason(rx.Descriptor(**good), config) is None
+    cases = [
+        (dict(opcode=3), "opcode"),
+        (dict(carrier=1), "carrier disabled"),
+        (dict(num_rb=7), "allocation"),
+        (dict(rb_start=99), "allocation"),
+        (dict(zc_root=23), "reference signal"),
+        (dict(n_cs=12), "reference signal"),
+        (dict(tb_size=12), "tb size"),
+        (dict(tb_size=16, num_rb=15, rb_start=0), "repetition"),
+        (dict(tb_size=200000, num_rb=100, rb_start=0), "too many code blocks"),
+        (dict(out_addr=8), "alignment"),
+        (dict(harq_proc=64), "harq region"),
+    ]
+    for fields, reason in cases:
+        values = dict(good)
+        values.update(fields)
+        assert rx.illegal_reason(rx.Descriptor(**values), config) == reason, fields
+    assert rx.illegal_reason(rx.Descriptor(opcode=2, **good),
+                             rx.Config(enable_enc=False)) == "encoder not built"
+    assert rx.illegal_reason(rx.Descriptor(modulation=3, **good),
+                             rx.Config(enable_256qam=False)) == "256qam not built"
+    assert rx.illegal_reason(rx.Descriptor(tb_size=16, num_rb=12, rb_start=0), config) is None
+    assert rx.illegal_reason(rx.Descriptor(tb_size=16, num_rb=16, rb_start=0), config) == "repetition"
+
+
+@check
+def least_squares_estimate_matches_channel():
+    channel = air.Channel(((0, 0.7), (9, -0.5 + 0.4j)), delay=5)
+    desc = rx.Descriptor(num_rb=25, rb_start=50, zc_root=17, n_cs=6)
+    grid = air.SubframeGrid()
+    grid.place_job(desc.rb_start, desc.num_rb, np.zeros((12, 300)), desc.zc_root, desc.n_cs)
+    i, q = air.quantize(channel.apply(np.concatenate([grid.time_signal(), np.zeros(64)])))
+    received = air.receive_grid(i, q, 0)
+    rs = air.reference_signal(desc.num_rb, desc.zc_root, desc.n_cs)
+    expected = channel.frequency_response()[600:900]
+    for symbol in air.RS_SYMBOLS:
+        assert np.max(np.abs(received[symbol, 600:900] / rs - expected)) < 0.01
+
+
+@check
+def transmit_receive_loop():
+    rng = np.random.default_rng(11)
+    channel = air.Channel(((0, 0.9), (5, 0.3 + 0.3j)), cfo_hz=900.0, delay=4, snr_db=25.0, seed=2)
+    results = []
+    for modulation, num_rb, tb_size in ((0, 6, 976), (1, 5, 1200), (2, 4, 1600), (3, 3, 1600)):
+        desc = rx.Descriptor(modulation=modulation, num_rb=num_rb, rb_start=20, zc_root=5,
+                             n_cs=3, tb_size=tb_size, subframe=77, seed_idx=9, rv=0)
+        tx = rx.transmit(desc, rng.integers(0, 2, tb_size, dtype=np.uint8))
+        grid = air.SubframeGrid()
+        grid.place_job(desc.rb_start, desc.num_rb, tx.symbols, desc.zc_root, desc.n_cs)
+        signal = np.concatenate([grid.time_signal(), np.zeros(100)])
+        i, q = air.quantize(channel.apply(signal))
+        received = air.receive_grid(i, q, 0, nco_freq=channel.nco_freq())
+        symbols, noise = rx.equalize(received, desc, channel.noise_var_bin())
+        soft = rx.soft_bits(symbols, noise, desc)
+        sign_errors = np.count_nonzero((soft < 0) != (tx.coded == 1))
+        result = rx.decode_soft(desc, soft, rx.Config())
+        results.append((result.status, sign_errors))
+        assert result.status == rx.OK and np.array_equal(result.tb_bits, tx.tb_bits), results
+    assert results[0][1] == 0, results
+
+
+@check
+def cases_expect_their_outcomes():
+    import mkcase
+    import tempfile
+    wanted = {
+        "qpsk_k40": [0],
+        "qpsk_small": [0],
+        "qpsk_multi_cb": [0],
+        "qpsk_retx": [1, 0],
+        "illegal": [0] + [2] * 17 + [3, 2],
+        "qpsk_4car": [0] * 4,
+        "reset_mid": [0, 0, 0],
+    }
+    assert sorted(wanted) == sorted(mkcase.CASES)
+    with tempfile.TemporaryDirectory() as folder:
+        for name, function in mkcase.CASES.items():
+            path = os.path.join(folder, name)
+            function(1).write(path)
+            names = set(os.listdir(path))
+            assert {"setup.txt", "descs.txt", "expect.txt", "params.txt", "carrier0.txt"} <= names
+            with open(os.path.join(path, "expect.txt")) as handle:
+                lines = [line.split() for line in handle]
+            with open(os.path.join(path, "descs.txt")) as handle:
+                assert len(handle.readlines()) == len(lines)
+            assert [int(line[0]) for line in lines] == wanted[name], name
+            for index, line in enumerate(lines):
+                if int(line[5]):
+                    with open(os.path.join(path, "out%d.txt" % index)) as handle:
+                        assert len(handle.readlines()) == int(line[5])
+
+
+def main():
+    passed = failed = 0
+    for function in CHECKS:
+        try:
+            function()
+        except Exception:
+            failed += 1
+            print("FAIL %s" % function.__name__)
+            traceback.print_exc()
+        else:
+            passed += 1
+            print("pass %s" % function.__name__)
+    print("%d passed, %d failed" % (passed, failed))
+    sys.exit(1 if failed or not passed else 0)
+
+
+if __name__ == "__main__":
+    main()
