@@ -1,0 +1,265 @@
+module mh_idft
+  import mh_pkg::*;
+  import mh_idft_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_eq_valid,
+    output logic                        o_eq_ready,
+    input  eq_re_t                      i_eq,
+    output logic                        o_td_valid,
+    input  logic                        i_td_ready,
+    output idft_smp_t                   o_td,
+    input  logic                        i_kill_valid,
+    input  logic      [     SLOT_W-1:0] i_kill_slot,
+    output logic      [N_JOB_SLOTS-1:0] o_busy
+);
+
+  localparam int META_DEPTH = 32;
+  localparam int META_PTR_W = $clog2(META_DEPTH);
+  localparam int OUT_DEPTH = 4;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    mod_e modulation;
+    logic [30:0] c_init;
+    logic [SYM_W-1:0] symbol;
+    logic last_job;
+    logic [MU_W-1:0] mu;
+  } meta_t;
+
+  typedef struct packed {
+    logic signed [EQ_W-1:0] re;
+    logic signed [EQ_W-1:0] im;
+    logic first;
+    logic last;
+  } out_t;
+
+  // input side, written in natural order into the first stage buffer
+  logic in_ready;
+  logic in_fire;
+  logic [IDFT_ADDR_W-1:0] in_index_r;
+  logic [SLOT_W-1:0] in_slot_r;
+  logic [RB_W-1:0] in_num_rb_r;
+  logic in_killed_r;
+  logic in_abort_r;
+  logic abort_fire;
+  logic kill_in;
+  logic in_partial;
+  logic meta_full;
+  idft_wr_t in_wr;
+
+  assign o_eq_ready = in_ready && !meta_full && !in_abort_r;
+  assign in_fire = i_eq_valid && o_eq_ready;
+  assign abort_fire = in_abort_r && in_ready && !meta_full;
+  assign kill_in = i_kill_valid &&
+      (i_kill_slot == ((in_fire && i_eq.first) ? i_eq.slot : in_slot_r));
+  assign in_partial = in_fire ? !i_eq.last : (in_index_r != '0);
+
+  // a symbol cut short by a kill is closed with one write to its last address, so that the
+  // stage buffers keep their framing, and it leaves the unit as a killed symbol
+  always_comb begin
+    if (in_abort_r) begin
+      in_wr.addr = IDFT_ADDR_W'(12 * int'(in_num_rb_r) - 1);
+      in_wr.num_rb = in_num_rb_r;
+      in_wr.sym_last = 1'b1;
+      in_wr.data = '0;
+    end else begin
+      in_wr.addr = in_index_r;
+      in_wr.num_rb = i_eq.num_rb;
+      in_wr.sym_last = i_eq.last;
+      in_wr.data.re = IDFT_DATA_W'(i_eq.re) <<< IDFT_GUARD;
+      in_wr.data.im = IDFT_DATA_W'(i_eq.im) <<< IDFT_GUARD;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_index_r  <= '0;
+      in_slot_r   <= '0;
+      in_num_rb_r <= '0;
+      in_killed_r <= 1'b0;
+      in_abort_r  <= 1'b0;
+    end else begin
+      if (in_fire) begin
+        in_index_r <= i_eq.last ? '0 : in_index_r + 1'b1;
+        if (i_eq.first) begin
+          in_slot_r   <= i_eq.slot;
+          in_num_rb_r <= i_eq.num_rb;
+        end
+      end
+      if (abort_fire) in_index_r <= '0;
+
+      if (in_fire && i_eq.first) in_killed_r <= kill_in;
+      else if (kill_in) in_killed_r <= 1'b1;
+
+      if (abort_fire) in_abort_r <= 1'b0;
+      else if (kill_in && in_partial) in_abort_r <= 1'b1;
+    end
+  end
+
+  // stage cascade
+  logic [IDFT_STAGES:0] chain_valid;
+  logic [IDFT_STAGES:0] chain_ready;
+  idft_wr_t chain_wr[IDFT_STAGES+1];
+
+  assign chain_valid[0] = (i_eq_valid && !in_abort_r && !meta_full) || abort_fire;
+  assign chain_wr[0] = in_wr;
+  assign in_ready = chain_ready[0];
+
+  for (genvar s = 0; s < IDFT_STAGES; s++) begin : g_stage
+    mh_idft_stage #(
+        .STAGE(s)
+    ) u_stage (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(chain_valid[s]),
+        .o_wr_ready(chain_ready[s]),
+        .i_wr      (chain_wr[s]),
+        .o_wr_valid(chain_valid[s+1]),
+        .i_wr_ready(chain_ready[s+1]),
+        .o_wr      (chain_wr[s+1])
+    );
+  end
+
+  // natural-order read and size gain
+  logic reorder_valid;
+  logic reorder_ready;
+  out_t reorder_out;
+
+  mh_idft_out u_out (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(chain_valid[IDFT_STAGES]),
+      .o_wr_ready(chain_ready[IDFT_STAGES]),
+      .i_wr      (chain_wr[IDFT_STAGES]),
+      .o_valid   (reorder_valid),
+      .i_ready   (reorder_ready),
+      .o_re      (reorder_out.re),
+      .o_im      (reorder_out.im),
+      .o_first   (reorder_out.first),
+      .o_last    (reorder_out.last)
+  );
+
+  logic out_valid;
+  logic out_pop;
+  out_t out_head;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+
+  mh_fifo #(
+      .WIDTH($bits(out_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(reorder_valid),
+      .o_ready(reorder_ready),
+      .i_data (reorder_out),
+      .o_valid(out_valid),
+      .i_ready(out_pop),
+      .o_data (out_head),
+      .o_count(out_count)
+  );
+
+  // symbol settings, queued at the last input element and released with the last output
+  meta_t meta_r[META_DEPTH];
+  logic [META_DEPTH-1:0] meta_valid_r;
+  logic [META_DEPTH-1:0] meta_killed_r;
+  logic [META_PTR_W-1:0] meta_wr_ptr_r;
+  logic [META_PTR_W-1:0] meta_rd_ptr_r;
+  logic meta_push;
+  logic meta_pop;
+  meta_t meta_in;
+  meta_t meta_head;
+  logic head_killed;
+
+  assign meta_full = meta_valid_r[meta_wr_ptr_r];
+  assign meta_push = (in_fire && i_eq.last) || abort_fire;
+  assign meta_head = meta_r[meta_rd_ptr_r];
+  assign head_killed = meta_killed_r[meta_rd_ptr_r];
+  assign meta_pop = out_pop && out_head.last;
+
+  assign meta_in.slot = in_abort_r ? in_slot_r : i_eq.slot;
+  assign meta_in.modulation = i_eq.modulation;
+  assign meta_in.c_init = i_eq.c_init;
+  assign meta_in.symbol = i_eq.symbol;
+  assign meta_in.last_job = i_eq.last_job;
+  assign meta_in.mu = i_eq.mu;
+
+  always_ff @(posedge i_clk) begin
+    if (meta_push) meta_r[meta_wr_ptr_r] <= meta_in;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_valid_r  <= '0;
+      meta_killed_r <= '0;
+      meta_wr_ptr_r <= '0;
+      meta_rd_ptr_r <= '0;
+    end else begin
+      for (int i = 0; i < META_DEPTH; i++) begin
+        if (i_kill_valid && meta_valid_r[i] && (meta_r[i].slot == i_kill_slot)) begin
+          meta_killed_r[i] <= 1'b1;
+        end
+      end
+      if (meta_pop) begin
+        meta_valid_r[meta_rd_ptr_r] <= 1'b0;
+        meta_rd_ptr_r <= meta_rd_ptr_r + 1'b1;
+      end
+      if (meta_push) begin
+        meta_valid_r[meta_wr_ptr_r] <= 1'b1;
+        meta_killed_r[meta_wr_ptr_r] <= in_killed_r || kill_in || abort_fire;
+        meta_wr_ptr_r <= meta_wr_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  // output, elements of a killed slot are dropped here
+  assign out_pop = out_valid && (i_td_ready || head_killed);
+  assign o_td_valid = out_valid && !head_killed;
+  assign o_td.slot = meta_head.slot;
+  assign o_td.modulation = meta_head.modulation;
+  assign o_td.c_init = meta_head.c_init;
+  assign o_td.symbol = meta_head.symbol;
+  assign o_td.first = out_head.first;
+  assign o_td.last = out_head.last;
+  assign o_td.last_job = meta_head.last_job && out_head.last;
+  assign o_td.re = out_head.re;
+  assign o_td.im = out_head.im;
+  assign o_td.mu = meta_head.mu;
+
+  // busy
+  always_comb begin
+    o_busy = '0;
+    for (int i = 0; i < META_DEPTH; i++) begin
+      if (meta_valid_r[i] && !meta_killed_r[i]) o_busy[meta_r[i].slot] = 1'b1;
+    end
+    if ((in_index_r != '0) && !in_killed_r && !in_abort_r) o_busy[in_slot_r] = 1'b1;
+  end
+
+`ifndef SYNTHESIS
+  a_in_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_fire |-> i_eq.first == (in_index_r == '0));
+  a_in_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_fire |-> i_eq.last == (in_index_r == IDFT_ADDR_W'(12 * int'(i_eq.num_rb) - 1)));
+  a_in_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_eq_valid && !o_eq_ready && !i_kill_valid |=> i_eq_valid);
+  a_meta_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_push |-> !meta_full);
+  a_meta_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid |-> meta_valid_r[meta_rd_ptr_r]);
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_td_valid && !i_td_ready && !(i_kill_valid && i_kill_slot == o_td.slot)
+      |=> o_td_valid && $stable(
+      o_td
+  ));
+  a_out_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(out_count) <= OUT_DEPTH);
+`endif
+
+endmodule

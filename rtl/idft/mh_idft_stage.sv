@@ -1,0 +1,327 @@
+module mh_idft_stage
+  import mh_idft_pkg::*;
+#(
+    parameter int STAGE = 0
+) (
+    input  logic     i_clk,
+    input  logic     i_rst_n,
+    input  logic     i_wr_valid,
+    output logic     o_wr_ready,
+    input  idft_wr_t i_wr,
+    output logic     o_wr_valid,
+    input  logic     i_wr_ready,
+    output idft_wr_t o_wr
+);
+
+  localparam int A_W = IDFT_ADDR_W;
+  localparam int D_W = IDFT_DATA_W;
+  localparam int P_W = IDFT_PHASE_W;
+  localparam int R_MAX = IDFT_RADIX_MAX;
+  localparam int CMUL_W = D_W + IDFT_COEF_W;
+  // butterfly to output register
+  localparam int LAT = 7;
+
+  logic adv;
+  logic tag_valid_r;
+  logic hold_active_r;
+
+  // stage buffer
+  logic rd_avail;
+  // the plan carries every stage and the output settings, this stage reads its own part
+  /* verilator lint_off UNUSEDSIGNAL */
+  idft_plan_t rd_plan;
+  idft_stage_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [6:0] rd_num_rb;
+  logic rd_en;
+  logic [A_W-1:0] rd_addr;
+  logic rd_last;
+  idft_cplx_t rd_data;
+
+  mh_idft_buf u_buf (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_wr_valid (i_wr_valid),
+      .o_wr_ready (o_wr_ready),
+      .i_wr       (i_wr),
+      .o_rd_avail (rd_avail),
+      .o_rd_plan  (rd_plan),
+      .o_rd_num_rb(rd_num_rb),
+      .i_rd_en    (rd_en),
+      .i_rd_addr  (rd_addr),
+      .i_rd_last  (rd_last),
+      .o_rd_data  (rd_data)
+  );
+
+  assign cfg = rd_plan.stage[STAGE];
+
+  // read sequence: group (base, k1) takes k2 = 0..radix-1 at base + k1 + k2*stride
+  logic [A_W-1:0] count_r;
+  logic [2:0] k2_r;
+  logic [A_W-1:0] k1_r;
+  logic [A_W-1:0] base_r;
+  logic [A_W-1:0] row_r;
+  logic [A_W-1:0] k2_offset_r;
+  logic [P_W-1:0] increment_r;
+  logic [P_W-1:0] phase_r;
+  logic group_end;
+  logic [2:0] last_radix_r;
+  logic radix_wait;
+
+  // a symbol of another radix starts only once the held group is out, so that a short group
+  // cannot overwrite a longer one
+  assign radix_wait = (count_r == '0) && (cfg.radix != last_radix_r) && (hold_active_r || tag_valid_r);
+  assign rd_en = adv && rd_avail && !radix_wait;
+  assign rd_addr = row_r + k2_offset_r;
+  assign rd_last = (count_r == rd_plan.size - 1'b1);
+  assign group_end = (k2_r == cfg.radix - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      k2_r <= '0;
+      k1_r <= '0;
+      base_r <= '0;
+      row_r <= '0;
+      k2_offset_r <= '0;
+      increment_r <= '0;
+      phase_r <= '0;
+      last_radix_r <= '0;
+    end else if (rd_en) begin
+      last_radix_r <= cfg.radix;
+      if (rd_last) begin
+        count_r <= '0;
+        k2_r <= '0;
+        k1_r <= '0;
+        base_r <= '0;
+        row_r <= '0;
+        k2_offset_r <= '0;
+        increment_r <= '0;
+        phase_r <= '0;
+      end else begin
+        count_r <= count_r + 1'b1;
+        if (!group_end) begin
+          k2_r <= k2_r + 1'b1;
+          k2_offset_r <= k2_offset_r + cfg.stride;
+          phase_r <= phase_r + increment_r;
+        end else begin
+          k2_r <= '0;
+          k2_offset_r <= '0;
+          phase_r <= '0;
+          if (k1_r != cfg.stride - 1'b1) begin
+            k1_r <= k1_r + 1'b1;
+            row_r <= row_r + 1'b1;
+            increment_r <= increment_r + cfg.step;
+          end else begin
+            k1_r <= '0;
+            base_r <= base_r + cfg.span;
+            row_r <= base_r + cfg.span;
+            increment_r <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // read tag, aligned with the buffer data
+  logic [2:0] tag_k2_r;
+  logic tag_group_end_r;
+  logic [2:0] tag_radix_r;
+  logic [A_W-1:0] tag_addr_r;
+  logic [P_W-1:0] tag_phase_r;
+  logic tag_sym_last_r;
+  logic [6:0] tag_num_rb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tag_valid_r <= 1'b0;
+    else if (adv) tag_valid_r <= rd_en;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_en) begin
+      tag_k2_r <= k2_r;
+      tag_group_end_r <= group_end;
+      tag_radix_r <= cfg.radix;
+      tag_addr_r <= rd_addr;
+      tag_phase_r <= phase_r;
+      tag_sym_last_r <= rd_last;
+      tag_num_rb_r <= rd_num_rb;
+    end
+  end
+
+  // collect a group, then hold it while its outputs are formed
+  idft_cplx_t collect_x_r[R_MAX-1];
+  logic [A_W-1:0] collect_addr_r[R_MAX-1];
+  logic [P_W-1:0] collect_phase_r[R_MAX-1];
+  idft_cplx_t hold_x_r[R_MAX];
+  logic [A_W-1:0] hold_addr_r[R_MAX];
+  logic [P_W-1:0] hold_phase_r[R_MAX];
+  logic [2:0] hold_radix_r;
+  logic hold_sym_last_r;
+  logic [6:0] hold_num_rb_r;
+  logic [2:0] hold_index_r;
+  logic collect;
+  logic load;
+  logic emit;
+  logic emit_end;
+
+  assign collect = adv && tag_valid_r && !tag_group_end_r;
+  assign load = adv && tag_valid_r && tag_group_end_r;
+  assign emit = adv && hold_active_r;
+  assign emit_end = (hold_index_r == hold_radix_r - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (collect) begin
+      collect_x_r[tag_k2_r[1:0]] <= rd_data;
+      collect_addr_r[tag_k2_r[1:0]] <= tag_addr_r;
+      collect_phase_r[tag_k2_r[1:0]] <= tag_phase_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      for (int i = 0; i < R_MAX; i++) begin
+        if (i == int'(tag_k2_r)) begin
+          hold_x_r[i] <= rd_data;
+          hold_addr_r[i] <= tag_addr_r;
+          hold_phase_r[i] <= tag_phase_r;
+        end else if (i < R_MAX - 1) begin
+          hold_x_r[i] <= collect_x_r[i];
+          hold_addr_r[i] <= collect_addr_r[i];
+          hold_phase_r[i] <= collect_phase_r[i];
+        end
+      end
+      hold_radix_r <= tag_radix_r;
+      hold_sym_last_r <= tag_sym_last_r;
+      hold_num_rb_r <= tag_num_rb_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_active_r <= 1'b0;
+      hold_index_r  <= '0;
+    end else if (load) begin
+      hold_active_r <= 1'b1;
+      hold_index_r  <= '0;
+    end else if (emit) begin
+      hold_active_r <= !emit_end;
+      hold_index_r  <= hold_index_r + 1'b1;
+    end
+  end
+
+  idft_cplx_t bfly_y;
+
+  mh_idft_bfly u_bfly (
+      .i_clk  (i_clk),
+      .i_en   (adv),
+      .i_radix(hold_radix_r),
+      .i_index(hold_index_r),
+      .i_x0   (hold_x_r[0]),
+      .i_x1   (hold_x_r[1]),
+      .i_x2   (hold_x_r[2]),
+      .i_x3   (hold_x_r[3]),
+      .i_x4   (hold_x_r[4]),
+      .o_y    (bfly_y)
+  );
+
+  logic signed [IDFT_COEF_W-1:0] tw_re;
+  logic signed [IDFT_COEF_W-1:0] tw_im;
+  logic [P_W-1:0] emit_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (adv) emit_phase_r <= hold_phase_r[hold_index_r];
+  end
+
+  mh_idft_twiddle u_twiddle (
+      .i_clk  (i_clk),
+      .i_en   (adv),
+      .i_phase(emit_phase_r),
+      .o_re   (tw_re),
+      .o_im   (tw_im)
+  );
+
+  // side band along the butterfly and multiplier
+  logic [LAT-1:0] pipe_valid_r;
+  logic [A_W-1:0] pipe_addr_r[LAT];
+  logic pipe_sym_last_r[LAT];
+  logic [6:0] pipe_num_rb_r[LAT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pipe_valid_r <= '0;
+    else if (adv) pipe_valid_r <= {pipe_valid_r[LAT-2:0], emit};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      pipe_addr_r[0] <= hold_addr_r[hold_index_r];
+      pipe_sym_last_r[0] <= hold_sym_last_r && emit_end;
+      pipe_num_rb_r[0] <= hold_num_rb_r;
+      for (int i = 1; i < LAT; i++) begin
+        pipe_addr_r[i] <= pipe_addr_r[i-1];
+        pipe_sym_last_r[i] <= pipe_sym_last_r[i-1];
+        pipe_num_rb_r[i] <= pipe_num_rb_r[i-1];
+      end
+    end
+  end
+
+  // twiddle multiply
+  logic signed [CMUL_W-1:0] prod_rr_r;
+  logic signed [CMUL_W-1:0] prod_ii_r;
+  logic signed [CMUL_W-1:0] prod_ri_r;
+  logic signed [CMUL_W-1:0] prod_ir_r;
+  logic signed [CMUL_W:0] cmul_re;
+  logic signed [CMUL_W:0] cmul_im;
+  idft_cplx_t out_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      prod_rr_r <= CMUL_W'(bfly_y.re) * CMUL_W'(tw_re);
+      prod_ii_r <= CMUL_W'(bfly_y.im) * CMUL_W'(tw_im);
+      prod_ri_r <= CMUL_W'(bfly_y.re) * CMUL_W'(tw_im);
+      prod_ir_r <= CMUL_W'(bfly_y.im) * CMUL_W'(tw_re);
+    end
+  end
+
+  localparam logic signed [CMUL_W:0] CMUL_ROUND = (CMUL_W + 1)'(1) <<< (IDFT_COEF_FRAC - 1);
+
+  assign cmul_re = (CMUL_W + 1)'(prod_rr_r) - (CMUL_W + 1)'(prod_ii_r) + CMUL_ROUND;
+  assign cmul_im = (CMUL_W + 1)'(prod_ri_r) + (CMUL_W + 1)'(prod_ir_r) + CMUL_ROUND;
+
+  always_ff @(posedge i_clk) begin
+    if (adv) begin
+      out_data_r.re <= saturate(cmul_re >>> IDFT_COEF_FRAC);
+      out_data_r.im <= saturate(cmul_im >>> IDFT_COEF_FRAC);
+    end
+  end
+
+  function automatic logic signed [D_W-1:0] saturate(input logic signed [CMUL_W:0] v);
+    localparam logic signed [CMUL_W:0] HI = (CMUL_W + 1)'((1 <<< (D_W - 1)) - 1);
+    localparam logic signed [CMUL_W:0] LO = -(CMUL_W + 1)'(1 <<< (D_W - 1));
+    if (v > HI) return D_W'(HI);
+    if (v < LO) return D_W'(LO);
+    return D_W'(v);
+  endfunction
+
+  assign adv = !o_wr_valid || i_wr_ready;
+  assign o_wr_valid = pipe_valid_r[LAT-1];
+  assign o_wr.addr = pipe_addr_r[LAT-1];
+  assign o_wr.num_rb = pipe_num_rb_r[LAT-1];
+  assign o_wr.sym_last = pipe_sym_last_r[LAT-1];
+  assign o_wr.data = out_data_r;
+
+`ifndef SYNTHESIS
+  a_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load |-> !hold_active_r || (emit && emit_end));
+  a_radix_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_en |-> cfg.radix >= 3'd1 && cfg.radix <= 3'(R_MAX));
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
+      o_wr
+  ));
+`endif
+
+endmodule
