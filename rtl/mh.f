@@ -7,8 +7,8 @@
 -f rtl/demap/demap.f
 -f rtl/rrec/rrec.f
 -f rtl/harq/harq.f
--f rtl/tdec/tdec.f
 -f rtl/crc/crc.f
+-f rtl/tdec/tdec.f
 -f rtl/ctl/ctl.f
 -f rtl/bus/bus.f
 -f rtl/regs/regs.f

@@ -1,0 +1,4 @@
+rtl/crc/mh_crc_pkg.sv
+rtl/crc/mh_crc_matrix.sv
+rtl/crc/mh_crc_engine.sv
+rtl/crc/mh_crc.sv

@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+import os
+import random
+import sys
+
+POLY_A = 0x864CFB
+POLY_B = 0x800063
+Z = 6144
+
+
+def block_sizes():
+    sizes = []
+    for i in range(188):
+        if i < 60:
+            sizes.append(40 + 8 * i)
+        elif i < 92:
+            sizes.append(528 + 16 * (i - 60))
+        elif i < 124:
+            sizes.append(1056 + 32 * (i - 92))
+        else:
+            sizes.append(2112 + 64 * (i - 124))
+    return sizes
+
+
+def crc24(bits, poly):
+    state = 0
+    for b in bits:
+        feedback = ((state >> 23) & 1) ^ b
+        state = (state << 1) & 0xFFFFFF
+        if feedback:
+            state ^= poly
+    return state
+
+
+def crc_bits(bits, poly):
+    crc = crc24(bits, poly)
+    return [(crc >> (23 - i)) & 1 for i in range(24)]
+
+
+def segment(tb_size):
+    # code block segmentation with Z = 6144
+    b = tb_size + 24
+    sizes = block_sizes()
+    if b <= Z:
+        c = 1
+        b_prime = b
+    else:
+        c = -(-b // (Z - 24))
+        b_prime = b + 24 * c
+    k_plus = min(k for k in sizes if c * k >= b_prime)
+    if c == 1:
+        return [k_plus], k_plus - b_prime
+    k_minus = max(k for k in sizes if k < k_plus)
+    delta = k_plus - k_minus
+    c_minus = (c * k_plus - b_prime) // delta
+    c_plus = c - c_minus
+    filler = c_plus * k_plus + c_minus * k_minus - b_prime
+    return [k_minus] * c_minus + [k_plus] * c_plus, filler
+
+
+def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
+             kill=False):
+    tb = [rng.getrandbits(1) for _ in range(tb_size)]
+    stream = tb + crc_bits(tb, POLY_A)
+    sizes, filler = segment(tb_size)
+    c = len(sizes)
+    blocks = []
+    pos = 0
+    for r, k in enumerate(sizes):
+        lead = filler if r == 0 else 0
+        take = k - lead - (24 if c > 1 else 0)
+        bits = [0] * lead + stream[pos:pos + take]
+        pos += take
+        if c > 1:
+            bits += crc_bits(bits, POLY_B)
+        assert len(bits) == k
+        blocks.append(bits)
+    assert pos == len(stream)
+    if corrupt:
+        # one wrong decision in the middle of the last code block
+        blocks[-1][len(blocks[-1]) // 2] ^= 1
+    results = []
+    for r, bits in enumerate(blocks):
+        poly = POLY_B if c > 1 else POLY_A
+        results.append((int(crc24(bits, poly) == 0), int(all_zero_cb == r), rng.randint(1, 6)))
+    assembled = []
+    for r, bits in enumerate(blocks):
+        lead = filler if r == 0 else 0
+        assembled += bits[lead:len(bits) - (24 if c > 1 else 0)]
+    tb_ok = int(crc24(assembled, POLY_A) == 0)
+    written = assembled[:tb_size]
+    out_bytes = [int("".join(str(b) for b in written[8 * j:8 * j + 8]), 2) for j in range(tb_size // 8)]
+    cb_ok = sum(ok << r for r, (ok, _, _) in enumerate(results))
+    return {
+        "slot": slot, "tb_size": tb_size, "out_addr": out_addr, "c": c, "filler": filler,
+        "sizes": sizes, "blocks": blocks, "results": results, "tb_ok": tb_ok, "cb_ok": cb_ok,
+        "max_iter": max(it for _, _, it in results), "all_zero": int(all_zero_cb is not None),
+        "bytes": out_bytes, "error_burst": -1 if error_burst is None else error_burst,
+        "kill": int(kill),
+    }
+
+
+def main():
+    out_dir = sys.argv[1]
+    rng = random.Random(0x4D43)
+    jobs = [
+        make_job(rng, 3, 608, 0x0100000000),
+        make_job(rng, 9, 15000, 0x0100010F80),
+        make_job(rng, 12, 2000, 0x0100020FE0, corrupt=True),
+        make_job(rng, 20, 16, 0x0100030000, all_zero_cb=0, error_burst=0),
+        make_job(rng, 33, 15000, 0x0100041000, error_burst=2),
+        make_job(rng, 40, 4584, 0x0100050020),
+        make_job(rng, 41, 15000, 0x0100060000, kill=True),
+        make_job(rng, 42, 608, 0x0100070000),
+    ]
+    assert jobs[0]["c"] == 1 and jobs[0]["filler"] > 0
+    assert jobs[1]["c"] == 3 and jobs[1]["filler"] > 0
+    with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:
+        f.write("%d\n" % len(jobs))
+        for j in jobs:
+            f.write("%d %d %x %d %d %d %d %x %d %d %d %d\n" % (
+                j["slot"], j["tb_size"], j["out_addr"], j["c"], j["filler"], j["tb_ok"],
+                j["max_iter"], j["cb_ok"], j["all_zero"], j["error_burst"], len(j["bytes"]),
+                j["kill"]))
+            for r, (k, bits, result) in enumerate(zip(j["sizes"], j["blocks"], j["results"])):
+                f.write("%d %d %d %d\n" % (k, result[0], result[1], result[2]))
+                words = []
+                for i in range(0, k, 16):
+                    chunk = bits[i:i + 16]
+                    words.append(sum(b << n for n, b in enumerate(chunk)))
+                f.write(" ".join("%04x" % w for w in words) + "\n")
+            f.write(" ".join("%02x" % b for b in j["bytes"]) + "\n")
+    print("gen.py: %d jobs, C = %s, F = %s" % (len(jobs), [j["c"] for j in jobs],
+                                               [j["filler"] for j in jobs]))
+
+
+if __name__ == "__main__":
+    main()

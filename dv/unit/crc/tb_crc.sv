@@ -1,0 +1,405 @@
+module tb_crc;
+
+  import mh_pkg::*;
+  import mh_crc_pkg::*;
+
+  localparam int MAX_JOBS = 8;
+  localparam int MAX_CBS = 4;
+  localparam int MAX_WORDS = K_MAX / 16;
+  localparam int MAX_BYTES = 4096;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int B_LATENCY = 12;
+  localparam int KILL_WORD = 10;
+  localparam int READY_PERCENT = 70;
+  localparam int VALID_PERCENT = 85;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  logic i_clk;
+  logic i_rst_n;
+
+  logic bits_valid;
+  logic bits_ready;
+  cb_hdr_t bits_hdr;
+  dec_bits_t bits;
+  cb_result_t result;
+  crc_mats_t mats_a;
+  crc_mats_t mats_b;
+  logic mats_valid;
+  logic aw_valid;
+  logic aw_ready;
+  logic [AXI_ADDR_W-1:0] aw_addr;
+  logic [7:0] aw_len;
+  logic [REQ_ID_W-1:0] aw_id;
+  logic w_valid;
+  logic w_ready;
+  logic [AXI_DATA_W-1:0] w_data;
+  logic [AXI_STRB_W-1:0] w_strb;
+  logic w_last;
+  logic b_valid;
+  logic [1:0] b_resp;
+  logic res_valid;
+  job_result_t res;
+  logic [N_JOB_SLOTS-1:0] busy;
+
+  // jobs
+  int n_jobs;
+  int job_slot[MAX_JOBS];
+  int job_tb[MAX_JOBS];
+  longint job_addr[MAX_JOBS];
+  int job_c[MAX_JOBS];
+  int job_filler[MAX_JOBS];
+  int job_tb_ok[MAX_JOBS];
+  int job_max_iter[MAX_JOBS];
+  int job_cb_ok[MAX_JOBS];
+  int job_all_zero[MAX_JOBS];
+  int job_error_burst[MAX_JOBS];
+  int job_n_bytes[MAX_JOBS];
+  int job_kill[MAX_JOBS];
+  int n_results;
+  logic kill_valid;
+  logic [SLOT_W-1:0] kill_slot;
+  int cb_k[MAX_JOBS][MAX_CBS];
+  int cb_ok[MAX_JOBS][MAX_CBS];
+  int cb_zero[MAX_JOBS][MAX_CBS];
+  int cb_iter[MAX_JOBS][MAX_CBS];
+  logic [15:0] cb_words[MAX_JOBS][MAX_CBS][MAX_WORDS];
+  logic [7:0] job_bytes[MAX_JOBS][MAX_BYTES];
+
+  // memory model
+  logic [7:0] mem[longint];
+  int job_outstanding[MAX_JOBS];
+  int job_bursts[MAX_JOBS];
+  int job_done[MAX_JOBS];
+  int aw_job_q[$];
+  int aw_beats_q[$];
+  int b_job_q[$];
+  int b_time_q[$];
+  logic [1:0] b_resp_q[$];
+  int w_beat;
+  longint w_addr;
+  longint aw_addr_q[$];
+  int cycle;
+  int errors;
+  int results_seen;
+
+  mh_crc_matrix u_matrix (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_poly_a(24'h864CFB),
+      .i_poly_b(24'h800063),
+      .o_mats_a(mats_a),
+      .o_mats_b(mats_b),
+      .o_valid (mats_valid)
+  );
+
+  mh_crc u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bits_valid(bits_valid),
+      .o_bits_ready(bits_ready),
+      .i_bits_hdr  (bits_hdr),
+      .i_bits      (bits),
+      .i_result    (result),
+      .i_mats_a    (mats_a),
+      .o_aw_valid  (aw_valid),
+      .i_aw_ready  (aw_ready),
+      .o_aw_addr   (aw_addr),
+      .o_aw_len    (aw_len),
+      .o_aw_id     (aw_id),
+      .o_w_valid   (w_valid),
+      .i_w_ready   (w_ready),
+      .o_w_data    (w_data),
+      .o_w_strb    (w_strb),
+      .o_w_last    (w_last),
+      .i_b_valid   (b_valid),
+      .i_b_resp    (b_resp),
+      .i_b_id      ('0),
+      .o_res_valid (res_valid),
+      .o_res       (res),
+      .i_kill_valid(kill_valid),
+      .i_kill_slot (kill_slot),
+      .o_busy      (busy)
+  );
+
+  initial i_clk = 1'b0;
+  always #1 i_clk = ~i_clk;
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: cycle watchdog, %0d results", results_seen);
+      $finish;
+    end
+  end
+
+  task automatic read_jobs();
+    int fd;
+    int value;
+    fd = $fopen("crc_jobs.txt", "r");
+    if (fd == 0) $fatal(1, "TEST FAILED: no crc_jobs.txt");
+    void'($fscanf(fd, "%d", n_jobs));
+    for (int j = 0; j < n_jobs; j++) begin
+      void'($fscanf(
+          fd,
+          "%d %d %h %d %d %d %d %h %d %d %d %d",
+          job_slot[j],
+          job_tb[j],
+          job_addr[j],
+          job_c[j],
+          job_filler[j],
+          job_tb_ok[j],
+          job_max_iter[j],
+          job_cb_ok[j],
+          job_all_zero[j],
+          job_error_burst[j],
+          job_n_bytes[j],
+          job_kill[j]
+      ));
+      if (job_kill[j] == 0) n_results++;
+      for (int r = 0; r < job_c[j]; r++) begin
+        void'($fscanf(fd, "%d %d %d %d", cb_k[j][r], cb_ok[j][r], cb_zero[j][r], cb_iter[j][r]));
+        for (int w = 0; w < (cb_k[j][r] + 15) / 16; w++) begin
+          void'($fscanf(fd, "%h", value));
+          cb_words[j][r][w] = 16'(value);
+        end
+      end
+      for (int n = 0; n < job_n_bytes[j]; n++) begin
+        void'($fscanf(fd, "%h", value));
+        job_bytes[j][n] = 8'(value);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic int job_of(input longint addr);
+    for (int j = 0; j < n_jobs; j++) begin
+      if (addr >= job_addr[j] && addr < job_addr[j] + longint'(job_n_bytes[j])) return j;
+    end
+    return -1;
+  endfunction
+
+  // code block feed
+  int feed_job;
+  int feed_cb;
+  int feed_word;
+
+  always @(posedge i_clk) begin
+    int j;
+    int r;
+    int w;
+    if (!i_rst_n || !mats_valid) begin
+      bits_valid <= 1'b0;
+      feed_job <= 0;
+      feed_cb <= 0;
+      feed_word <= 0;
+      kill_valid <= 1'b0;
+    end else begin
+      j = feed_job;
+      r = feed_cb;
+      w = feed_word;
+      kill_valid <= 1'b0;
+      if (bits_valid && bits_ready && job_kill[j] != 0 && r == 1 && w == KILL_WORD) begin
+        // the rest of a killed job never arrives
+        kill_valid <= 1'b1;
+        kill_slot  <= SLOT_W'(job_slot[j]);
+        j++;
+        r = 0;
+        w = 0;
+      end else if (bits_valid && bits_ready) begin
+        if (bits.last) begin
+          w = 0;
+          r++;
+          if (r == job_c[j]) begin
+            r = 0;
+            j++;
+          end
+        end else begin
+          w++;
+        end
+      end
+      feed_job  <= j;
+      feed_cb   <= r;
+      feed_word <= w;
+      if (j < n_jobs && (bits_valid && !bits_ready || $urandom_range(99) < VALID_PERCENT)) begin
+        bits_valid <= 1'b1;
+        bits_hdr <= '{
+            slot: SLOT_W'(job_slot[j]),
+            cb: C_W'(r),
+            c: C_W'(job_c[j]),
+            k: K_W'(cb_k[j][r]),
+            k_idx: '0,
+            filler: (r == 0) ? K_W'(job_filler[j]) : '0,
+            harq_proc: '0,
+            harq_mode: HM_NEW,
+            tb_size: TB_W'(job_tb[j]),
+            out_addr: AXI_ADDR_W'(job_addr[j]),
+            last_cb: r == job_c[j] - 1
+        };
+        bits.bits <= cb_words[j][r][w];
+        bits.last <= (w == (cb_k[j][r] + 15) / 16 - 1);
+        result <= '{
+            crc_ok: cb_ok[j][r][0],
+            all_zero: cb_zero[j][r][0],
+            iterations: 4'(cb_iter[j][r])
+        };
+      end else begin
+        bits_valid <= 1'b0;
+      end
+    end
+  end
+
+  // memory: address and data
+  always @(posedge i_clk) begin
+    aw_ready <= ($urandom_range(99) < READY_PERCENT);
+    w_ready  <= ($urandom_range(99) < READY_PERCENT);
+  end
+
+  always @(posedge i_clk) begin
+    int j;
+    if (i_rst_n && aw_valid && aw_ready) begin
+      j = job_of(longint'(aw_addr));
+      if (j < 0) begin
+        $display("ERROR: write burst at %h outside every job", aw_addr);
+        errors++;
+      end else begin
+        job_outstanding[j]++;
+      end
+      if ((aw_addr & 40'hFFF) + 32 * (40'(aw_len) + 1) > 4096 || aw_len > 15 || aw_id != '0) begin
+        $display("ERROR: burst at %h len %0d crosses 4 KB or is too long", aw_addr, aw_len);
+        errors++;
+      end
+      aw_job_q.push_back(j);
+      aw_beats_q.push_back(int'(aw_len) + 1);
+      aw_addr_q.push_back(longint'(aw_addr));
+    end
+    if (i_rst_n && w_valid && w_ready) begin
+      if (aw_job_q.size() == 0 && !(aw_valid && aw_ready)) begin
+        $display("ERROR: write data before its address");
+        errors++;
+      end else begin
+        if (w_beat == 0) w_addr = aw_addr_q[0];
+        for (int n = 0; n < AXI_STRB_W; n++) begin
+          if (w_strb[n]) begin
+            if (mem.exists(w_addr + n)) begin
+              $display("ERROR: byte %h written twice", w_addr + n);
+              errors++;
+            end
+            mem[w_addr+n] = w_data[8*n+:8];
+          end
+        end
+        w_addr += AXI_STRB_W;
+        w_beat++;
+        if (w_last != (w_beat == aw_beats_q[0])) begin
+          $display("ERROR: wlast %0d at beat %0d of %0d", w_last, w_beat, aw_beats_q[0]);
+          errors++;
+        end
+        if (w_beat == aw_beats_q[0]) begin
+          j = aw_job_q[0];
+          b_job_q.push_back(j);
+          b_time_q.push_back(cycle + B_LATENCY);
+          if (j >= 0 && job_bursts[j] == job_error_burst[j]) b_resp_q.push_back(RESP_SLVERR);
+          else b_resp_q.push_back(2'b00);
+          if (j >= 0) job_bursts[j]++;
+          void'(aw_job_q.pop_front());
+          void'(aw_beats_q.pop_front());
+          void'(aw_addr_q.pop_front());
+          w_beat = 0;
+        end
+      end
+    end
+  end
+
+  // memory: responses in order after a latency
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid <= 1'b0;
+    end else if (b_time_q.size() > 0 && b_time_q[0] <= cycle && $urandom_range(99) < 80) begin
+      b_valid <= 1'b1;
+      b_resp  <= b_resp_q[0];
+      if (b_job_q[0] >= 0) job_outstanding[b_job_q[0]]--;
+      void'(b_job_q.pop_front());
+      void'(b_time_q.pop_front());
+      void'(b_resp_q.pop_front());
+    end else begin
+      b_valid <= 1'b0;
+    end
+  end
+
+  // job results
+  always @(posedge i_clk) begin
+    int j;
+    if (i_rst_n && res_valid) begin
+      j = -1;
+      for (int n = 0; n < n_jobs; n++) if (job_slot[n] == int'(res.slot)) j = n;
+      results_seen++;
+      if (j < 0 || job_done[j] != 0 || job_kill[j] != 0) begin
+        $display("ERROR: unexpected result for slot %0d", res.slot);
+        errors++;
+      end else begin
+        job_done[j] = 1;
+        // a response still in the memory's queue counts as outstanding
+        if (job_outstanding[j] != 0 || job_bursts[j] == 0) begin
+          $display("ERROR: job %0d result with %0d writes outstanding", j, job_outstanding[j]);
+          errors++;
+        end
+        if (res.tb_crc_ok != job_tb_ok[j][0] || res.cb_crc_ok != 32'(job_cb_ok[j]) ||
+            res.max_iterations != 8'(job_max_iter[j]) || res.all_zero != job_all_zero[j][0] ||
+            res.output_error != (job_error_burst[j] >= 0)) begin
+          $display("ERROR: job %0d result tb %0d cb %h iter %0d zero %0d err %0d", j, res.tb_crc_ok,
+                   res.cb_crc_ok, res.max_iterations, res.all_zero, res.output_error);
+          errors++;
+        end
+        $display("job %0d slot %0d: C %0d F %0d bytes %0d tb_crc_ok %0d cb_crc_ok %h bursts %0d",
+                 j, res.slot, job_c[j], job_filler[j], job_n_bytes[j], res.tb_crc_ok,
+                 res.cb_crc_ok, job_bursts[j]);
+      end
+    end
+  end
+
+  initial begin
+    int written;
+    errors = 0;
+    cycle = 0;
+    results_seen = 0;
+    w_beat = 0;
+    n_jobs = 0;
+    n_results = 0;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      job_outstanding[j] = 0;
+      job_bursts[j] = 0;
+      job_done[j] = 0;
+    end
+    read_jobs();
+    i_rst_n = 1'b0;
+    repeat (5) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    wait (results_seen == n_results);
+    repeat (50) @(posedge i_clk);
+    // every output byte, and nothing else
+    written = 0;
+    for (int j = 0; j < n_jobs; j++) begin
+      // a killed job may leave a prefix of its bytes
+      for (int n = 0; n < job_n_bytes[j]; n++) begin
+        if (job_kill[j] != 0 && !mem.exists(job_addr[j] + n)) continue;
+        if (!mem.exists(job_addr[j] + n) || mem[job_addr[j]+n] != job_bytes[j][n]) begin
+          if (errors < 20) $display("ERROR: job %0d byte %0d wrong", j, n);
+          errors++;
+        end
+        written++;
+      end
+    end
+    if (mem.size() != written) begin
+      $display("ERROR: %0d bytes written, %0d expected", mem.size(), written);
+      errors++;
+    end
+    if (busy != '0) begin
+      $display("ERROR: busy %h after the last result", busy);
+      errors++;
+    end
+    $display("%0d jobs, %0d results, %0d bytes, %0d errors", n_jobs, results_seen, written, errors);
+    if (errors == 0 && n_jobs > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
