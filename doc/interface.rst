@@ -122,13 +122,14 @@ and 144, and the lengths must satisfy ``2*CP_LONG + 12*CP_SHORT = 2048``. The
 subframe window starts ``TOFF`` samples after its marker sample, with ``TOFF``
 a signed register value from -1,024 to 1,023. Ingress counts accepted samples
 from the window start, so the window of a negative ``TOFF`` starts before the
-marker that names it, and the first window after a carrier is enabled is
-dropped when it would have started before the enable.
+marker that names it. The first window after a carrier is enabled, or after a
+lost marker, is dropped when it would have started before the enable, and with
+a negative ``TOFF`` it is kept only when ``-TOFF`` is at most ``CP_LONG``.
 
 Each accepted sample is multiplied by ``exp(-j*2*pi*phi/2^32)`` where ``phi``
 is the carrier's 32-bit NCO phase. The phase advances by ``NCO_FREQ`` on every
 accepted sample, cyclic prefix included, and is zero for the first sample
-after the carrier is enabled. A carrier frequency offset of ``df`` Hz is
+after the carrier is enabled. Derotation uses 12-bit phase resolution. A carrier frequency offset of ``df`` Hz is
 removed with ``NCO_FREQ = round(df / 30.72e6 * 2^32) mod 2^32``.
 
 Ingress errors:
@@ -831,8 +832,10 @@ Concurrent requests
   The host writes the tables while no job is in a slot. A polynomial write
   takes 32 cycles to reach the CRC engines.
 * A carrier's CP lengths and ``TOFF`` take effect at its next marker.
-  ``NCO_FREQ`` takes effect at the next sample. Clearing ``ENABLE`` stops the
-  lane at once and drops the partial subframe.
+  ``NCO_FREQ`` takes effect at the next symbol read from the ring, so the
+  symbol in progress keeps the old frequency. Clearing ``ENABLE`` stops the
+  lane at once and drops the partial symbol; symbols already complete in the
+  ring still go to the FFT.
 * ``ABORT`` kills every job of the carrier that is in a slot at the time of
   the write, each with ABORTED.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
