@@ -129,7 +129,7 @@ a negative ``TOFF`` it is kept only when ``-TOFF`` is at most ``CP_LONG``.
 Each accepted sample is multiplied by ``exp(-j*2*pi*phi/2^32)`` where ``phi``
 is the carrier's 32-bit NCO phase. The phase advances by ``NCO_FREQ`` on every
 accepted sample, cyclic prefix included, and is zero for the first sample
-after the carrier is enabled. Derotation uses 12-bit phase resolution. A carrier frequency offset of ``df`` Hz is
+after the carrier is enabled. A carrier frequency offset of ``df`` Hz is
 removed with ``NCO_FREQ = round(df / 30.72e6 * 2^32) mod 2^32``.
 
 Ingress errors:
