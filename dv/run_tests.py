@@ -53,7 +53,8 @@ def main():
 
     log_dir = ROOT / "build" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    jobs = [(f"unit/{name}", ["make", "-s", "unit", f"T={name}"]) for name in unit_tests()]
+    jobs = [("model/selftest", ["python3", "dv/model/selftest.py"])]
+    jobs += [(f"unit/{name}", ["make", "-s", "unit", f"T={name}"]) for name in unit_tests()]
     for entry in top_tests():
         name, case = entry[0], entry[1] if len(entry) > 1 else entry[0]
         plusargs = " ".join(entry[2:])
