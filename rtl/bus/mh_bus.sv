@@ -243,10 +243,8 @@ module mh_bus
   end
 
 `ifndef SYNTHESIS
-  function automatic logic crosses_4k(input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len);
-    logic [12:0] last_byte;
-    last_byte = {1'b0, addr[11:0]} + {len, 5'b11111};
-    return last_byte[12];
+  function automatic logic crosses_4k(input logic [11:0] offset, input logic [7:0] len);
+    return 13'({1'b0, offset} + {len, 5'b11111}) >= 13'd4096;
   endfunction
 
   a_ar_stable :
@@ -264,10 +262,10 @@ module mh_bus
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid |-> o_axi_awlen < 8'd16);
   a_ar_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid |-> !crosses_4k(o_axi_araddr, o_axi_arlen));
+      o_axi_arvalid |-> !crosses_4k(o_axi_araddr[11:0], o_axi_arlen));
   a_aw_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid |-> !crosses_4k(o_axi_awaddr, o_axi_awlen));
+      o_axi_awvalid |-> !crosses_4k(o_axi_awaddr[11:0], o_axi_awlen));
   a_ar_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid |-> o_axi_araddr[4:0] == '0);
   a_aw_aligned :
@@ -279,7 +277,7 @@ module mh_bus
   a_b_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_b_valid));
   a_order_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count <= W_ORDER_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count <= ($clog2(W_ORDER_DEPTH + 1))'(W_ORDER_DEPTH));
 `endif
 
 endmodule

@@ -19,11 +19,11 @@ module mh_bus_arb #(
     o_grant_idx = '0;
     o_any = 1'b0;
     for (int step = 1; step <= N; step++) begin
-      int candidate;
-      candidate = (int'(last_r) + step) % N;
+      logic [IDX_W-1:0] candidate;
+      candidate = last_r + IDX_W'(step);
       if (!o_any && i_request[candidate]) begin
         o_any = 1'b1;
-        o_grant_idx = IDX_W'(candidate);
+        o_grant_idx = candidate;
         o_grant[candidate] = 1'b1;
       end
     end
@@ -32,6 +32,11 @@ module mh_bus_arb #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) last_r <= IDX_W'(N - 1);
     else if (i_advance && o_any) last_r <= o_grant_idx;
+  end
+
+  // index arithmetic wraps, so the requester count is a power of two
+  if (N != (1 << IDX_W)) begin : g_bad_count
+    $error("mh_bus_arb needs a power-of-two requester count");
   end
 
 `ifndef SYNTHESIS
