@@ -139,8 +139,12 @@ def run_one(row):
         lines = target.read_text().splitlines(keepends=True)
         number = int(row["line"]) - 1
         if row["old"] not in lines[number]:
-            print(f"{row['id']}: line changed since the draw, row stale", flush=True)
-            return "stale"
+            # the line moved: follow it when its text is still unique in the file
+            matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+            if len(matches) != 1:
+                print(f"{row['id']}: line gone since the draw, row stale", flush=True)
+                return "stale"
+            number = matches[0]
         lines[number] = lines[number].replace(row["old"], row["new"], 1)
         target.write_text("".join(lines))
         test = row["test"]
