@@ -18,6 +18,14 @@ DEADLINE_REL = 3000000
 OUT_BASE = 0x20000000
 OUT_STRIDE = 0x10000
 SNR_DB = 30.0
+CPL_BASE = 0xF000100000
+
+PROC_FLUSH = 1
+PROC_DISABLE = 2
+PROC_ENABLE = 3
+CAR_CTRL_ENABLE = 1
+CAR_CTRL_ABORT = 2
+KILLED_FLAG_MASK = rx.FETCH_ERROR | rx.WRITE_ERROR | rx.ALL_ZERO
 
 
 @dataclass
@@ -30,6 +38,7 @@ class Entry:
     stream_index: int = 0
     mode: str = None
     flags: int = 0
+    flags_mask: int = rx.FLAG_MASK
     expect: tuple = None
     out: bytes = b""
 
@@ -41,6 +50,8 @@ class CarrierPlan:
         self.channel = channel
         self.i = None
         self.q = None
+        self.muted = False
+        self.lost_markers = set()
 
     def subframe_number(self, index):
         return (self.first_subframe + index) % 1024
@@ -56,6 +67,7 @@ class CaseBuilder:
         self.table = rx.ProcessTable()
         self.params = {"SAMPLE_PERIOD": SAMPLE_PERIOD, "DRAM_LATENCY": 120, "BACKPRESSURE": 0}
         self.notes = []
+        self.actions = []
 
     # stimulus
 
@@ -83,6 +95,34 @@ class CaseBuilder:
         grid = self.carriers[desc.carrier].grids[entry.stream_index]
         grid.place_job(desc.rb_start, desc.num_rb, entry.tx.symbols, desc.zc_root, desc.n_cs)
         return entry.tx
+
+    def subframe_cycles(self, count=1):
+        return count * air.SUBFRAME_SAMPLES * int(self.params["SAMPLE_PERIOD"])
+
+    def mute(self, carrier):
+        self.carriers[carrier].muted = True
+        self.params["CAR_MUTE"] = carrier
+
+    def lose_marker(self, carrier, stream_index):
+        self.carriers[carrier].lost_markers.add(stream_index)
+
+    # host actions
+
+    def action_write(self, name, index, value, after_cpl=0, after_sf=0, after_cycles=0):
+        self.actions.append("%d %d %d W %s %x %x" % (after_cpl, after_sf, after_cycles, name,
+                                                     index, value & 0xFFFFFFFF))
+
+    def action_pause(self, cycles, after_cpl=0, after_sf=0, after_cycles=0):
+        self.actions.append("%d %d %d P %d" % (after_cpl, after_sf, after_cycles, cycles))
+
+    def proc_command(self, command, proc, **trigger):
+        self.action_write("PROC_CMD", 0, command << 12 | proc, **trigger)
+        if command == PROC_FLUSH:
+            self.table.flush(proc)
+        elif command == PROC_DISABLE:
+            self.table.disable(proc)
+        elif command == PROC_ENABLE:
+            self.table.enable(proc)
 
     def render(self):
         for plan in self.carriers.values():
@@ -116,28 +156,61 @@ class CaseBuilder:
                                  % (self.name, len(self.entries), reason, reason_expected))
         self.reject(entry, rx.ILLEGAL)
 
-    def complete(self, entry, compare_output=True):
+    def receive(self, entry):
+        desc = entry.desc
+        plan = self.carriers[desc.carrier]
+        i, q = plan.i, plan.q
+        if plan.muted:
+            i, q = np.zeros_like(i), np.zeros_like(q)
+        grid = air.receive_grid(i, q, entry.stream_index, nco_freq=plan.channel.nco_freq())
+        symbols, noise = rx.equalize(grid, desc, plan.channel.noise_var_bin())
+        return rx.soft_bits(symbols, noise, desc)
+
+    def complete(self, entry, compare_output=True, fetch_error=False):
+        """Decode an admitted job; fetch_error drops the stored values as a failed HARQ read."""
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
-        plan = self.carriers[desc.carrier]
-        grid = air.receive_grid(plan.i, plan.q, entry.stream_index,
-                                nco_freq=plan.channel.nco_freq())
-        symbols, noise = rx.equalize(grid, desc, plan.channel.noise_var_bin())
-        soft = rx.soft_bits(symbols, noise, desc)
+        soft = self.receive(entry)
+        mode = entry.mode
+        flags = entry.flags
+        if fetch_error:
+            if mode != "RETX":
+                raise AssertionError("%s: only a RETX job fetches" % self.name)
+
+            # the flag says the job did not combine, so RETX is left open
+            mode = "NEW"
+            flags = (flags & ~rx.RETX) | rx.FETCH_ERROR
+            entry.flags_mask &= ~rx.RETX
         stored = None
-        if entry.mode == "RETX":
+        if mode == "RETX":
             stored = self.table.entries[desc.harq_proc].buffers
-        result = rx.decode_soft(desc, soft, self.config, entry.mode, stored, entry.flags)
-        self.table.release(desc, entry.mode, result.buffers)
+        result = rx.decode_soft(desc, soft, self.config, mode, stored, flags)
+        self.table.release(desc, entry.mode, result.buffers, fetch_error=fetch_error)
         ok = result.status == rx.OK
         if ok and not np.array_equal(result.tb_bits, entry.tx.tb_bits):
             raise AssertionError("%s: model decoded wrong bits with a passing CRC" % self.name)
         out_bytes = desc.tb_size // 8 if ok and compare_output else 0
         entry.out = coding.bits_to_bytes(result.tb_bits) if out_bytes else b""
-        entry.expect = (result.status, rx.FLAG_MASK, result.flags, result.num_cb,
-                        result.cb_crc_ok, out_bytes)
+        entry.expect = (result.status, entry.flags_mask, result.flags & entry.flags_mask,
+                        result.num_cb, result.cb_crc_ok, out_bytes)
         return result
+
+    def decode_alone(self, entry):
+        """Outcome of the job's own transmission without stored values, for checking a case."""
+        return rx.decode_soft(entry.desc, self.receive(entry), self.config).status
+
+    def kill(self, entry, status):
+        """A job ended before its decode: no output, process invalidated."""
+        desc = entry.desc
+        if entry.mode is None:
+            raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
+        self.table.release(desc, entry.mode, killed=True)
+        num_cb = coding.segment(desc.tb_size, desc.qm, desc.num_rb).num_cb
+
+        # mode flags of a killed job are not defined, so only the error flags are compared
+        entry.flags_mask = KILLED_FLAG_MASK
+        entry.expect = (status, KILLED_FLAG_MASK, 0, num_cb, 0, 0)
 
     # files
 
@@ -185,6 +258,11 @@ class CaseBuilder:
         for carrier, plan in self.carriers.items():
             subframes = [plan.subframe_number(index) for index in range(len(plan.grids) + 1)]
             tdata, tuser = air.stream_words(plan.i, plan.q, subframes)
+
+            # a lost marker keeps its sample, only tuser is cleared
+            for index in plan.lost_markers:
+                tuser[index * air.SUBFRAME_SAMPLES] = 0
+
             longest = max(longest, len(tdata))
             with open(os.path.join(folder, "carrier%d.txt" % carrier), "w") as handle:
                 handle.write("".join("%08x %03x\n" % pair for pair in zip(tdata, tuser)))
@@ -203,6 +281,10 @@ class CaseBuilder:
                 if out_bytes:
                     with open(os.path.join(folder, "out%d.txt" % index), "w") as out:
                         out.write("".join("%02x\n" % byte for byte in entry.out))
+
+        if self.actions:
+            with open(os.path.join(folder, "actions.txt"), "w") as handle:
+                handle.write("\n".join(self.actions) + "\n")
 
         period = int(self.params["SAMPLE_PERIOD"])
         self.params.setdefault("MAX_CYCLES", period * longest + 400000)
@@ -425,6 +507,330 @@ def case_reset_mid(seed):
     return b
 
 
+def case_qam16(seed):
+    b = CaseBuilder("qam16", seed)
+    b.add_carrier(0, 140, 2, default_channel(seed))
+    job = decode_job(b, tb_size=3000, num_rb=9, rb_start=60, modulation=1, proc=14, root=97,
+                     n_cs=1, seed_idx=9)
+    b.transmit(job)
+    b.render()
+    b.admit(job)
+    b.complete(job)
+    b.notes.append("one 16QAM job, TB 3000 bits, one code block (K 3072, 48 fillers), M 9 so"
+                   " the inverse DFT runs radix 3, code rate 0.58")
+    return b
+
+
+def case_qam64(seed):
+    b = CaseBuilder("qam64", seed)
+    b.add_carrier(0, 880, 2, default_channel(seed))
+    job = decode_job(b, tb_size=2400, num_rb=5, rb_start=93, modulation=2, proc=15, root=53,
+                     n_cs=10, seed_idx=10, rv=3)
+    b.transmit(job)
+    b.render()
+    b.admit(job)
+    b.complete(job)
+    b.notes.append("one 64QAM job, TB 2400 bits, one code block (K 2432, 8 fillers), M 5 at"
+                   " the top of the band so the inverse DFT runs radix 5, rv 3, code rate 0.56")
+    return b
+
+
+def case_abort_waiting(seed):
+    b = CaseBuilder("abort_waiting", seed)
+    b.add_carrier(0, 410, 5, default_channel(seed))
+    first = decode_job(b, stream_index=1, tb_size=1000, num_rb=6, rb_start=8, proc=20, ndi=1,
+                       root=61, seed_idx=11)
+    waiting = [
+        decode_job(b, stream_index=4, tb_size=1000, num_rb=6, rb_start=8, proc=20, ndi=1, rv=2,
+                   root=61, seed_idx=11, after_cpl=1),
+        decode_job(b, stream_index=4, tb_size=480, num_rb=4, rb_start=30, proc=22, root=43,
+                   seed_idx=11, after_cpl=1),
+        decode_job(b, stream_index=4, tb_size=2000, num_rb=10, rb_start=50, proc=23, ndi=1,
+                   root=101, seed_idx=12, after_cpl=1),
+    ]
+    retx = decode_job(b, stream_index=4, tb_size=1000, num_rb=6, rb_start=80, proc=20, ndi=1,
+                      root=67, n_cs=4, seed_idx=11, after_cpl=4)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    b.complete(first)
+    for entry in waiting:
+        b.admit(entry)
+    if waiting[0].mode != "RETX":
+        raise AssertionError("abort_waiting: the first waiting job must hold process 20 as RETX")
+
+    # the abort comes well after the three waiting jobs were admitted and long before subframe 414
+    b.action_pause(b.subframe_cycles() // 3, after_cpl=1)
+    b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
+    for entry in waiting:
+        b.kill(entry, rx.ABORTED)
+
+    b.admit(retx)
+    result = b.complete(retx)
+    if result.status != rx.OK or result.flags & rx.RETX or not result.flags & rx.NO_STORED_DATA:
+        raise AssertionError("abort_waiting: the retransmission must run NEW and pass")
+    b.notes.append("job 0 (process 20, NDI 1, subframe 411) passes and leaves process 20"
+                   " VALID; jobs 1 to 3 are posted after its completion and wait for subframe"
+                   " 414, job 1 as a RETX on process 20; CAR_CTRL.ABORT is written a third of"
+                   " a subframe after the first completion with ENABLE kept set, and the three"
+                   " complete ABORTED; job 4 retransmits on process 20 with NDI 1 after the"
+                   " aborts and runs NEW with NO_STORED_DATA because the abort invalidated the"
+                   " process")
+    return b
+
+
+def case_late_waiting(seed):
+    b = CaseBuilder("late_waiting", seed)
+    b.add_carrier(0, 960, 4, default_channel(seed))
+    first = decode_job(b, stream_index=1, tb_size=1496, num_rb=8, rb_start=12, proc=60, ndi=1,
+                       root=17, seed_idx=13)
+    late = decode_job(b, stream_index=3, tb_size=1496, num_rb=8, rb_start=12, proc=60, ndi=1,
+                      rv=1, root=17, seed_idx=13, after_cpl=1)
+    late.deadline_rel = 20000
+    after = decode_job(b, stream_index=3, tb_size=1496, num_rb=10, rb_start=40, proc=60, ndi=1,
+                       root=23, n_cs=7, seed_idx=13, after_cpl=2)
+    tx = b.transmit(first)
+    b.transmit(after, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    b.complete(first)
+    b.admit(late)
+    b.kill(late, rx.LATE)
+    b.admit(after)
+    result = b.complete(after)
+    if result.status != rx.OK or result.flags & rx.RETX:
+        raise AssertionError("late_waiting: the job after the late one must run NEW and pass")
+    b.notes.append("job 0 (process 60, NDI 1, subframe 961) passes and leaves process 60"
+                   " VALID; job 1 retransmits on process 60 for subframe 963 with a deadline"
+                   " 20000 cycles after posting, which passes while it waits, so it completes"
+                   " LATE and invalidates the process; job 2 on process 60 with NDI 1 and the"
+                   " same TB_SIZE runs NEW with NO_STORED_DATA on subframe 963")
+    return b
+
+
+def case_late_old_subframe(seed):
+    b = CaseBuilder("late_old_subframe", seed)
+    b.add_carrier(0, 1022, 4, default_channel(seed))
+    # posted at the trailing marker, so 1022 is old whether the newest subframe counts from its
+    # marker or from its last stored symbol
+    old = decode_job(b, stream_index=0, tb_size=800, num_rb=5, rb_start=0, proc=61, root=7,
+                     seed_idx=14, after_sf=5)
+    after = decode_job(b, stream_index=3, tb_size=800, num_rb=5, rb_start=0, proc=61, root=7,
+                       seed_idx=14, after_cpl=1, after_sf=5)
+    b.transmit(after)
+    b.render()
+
+    # whether the old job acquires its process or not, process 61 ends EMPTY with NDI 0
+    b.admit(old)
+    b.kill(old, rx.LATE)
+    b.admit(after)
+    b.complete(after)
+    b.notes.append("stream subframes 1022, 1023, 0 and 1 and the marker of 2; job 0 names"
+                   " subframe 1022 and is posted after the marker of 2, four behind modulo"
+                   " 1024, so it completes LATE at once; job 1 on the same process (61, NDI 0)"
+                   " is posted after that completion, finds subframe 1 stored and passes as NEW"
+                   " with NO_STORED_DATA, which shows the late job released its process")
+    return b
+
+
+def case_flush_owned(seed):
+    b = CaseBuilder("flush_owned", seed)
+    b.add_carrier(0, 720, 5, default_channel(seed))
+    first = decode_job(b, stream_index=1, tb_size=2000, num_rb=3, rb_start=4, proc=33, ndi=1,
+                       root=11, seed_idx=15)
+    retx = decode_job(b, stream_index=3, tb_size=2000, num_rb=8, rb_start=20, proc=33, ndi=1,
+                      rv=1, root=47, n_cs=6, seed_idx=15, after_cpl=1)
+    third = decode_job(b, stream_index=4, tb_size=2000, num_rb=12, rb_start=60, proc=33, ndi=1,
+                       root=131, n_cs=2, seed_idx=15, after_cpl=2)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.transmit(third, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    if b.complete(first).status != rx.CRC_FAIL:
+        raise AssertionError("flush_owned: the first transmission must fail")
+    b.admit(retx)
+    if retx.mode != "RETX" or b.decode_alone(retx) != rx.CRC_FAIL:
+        raise AssertionError("flush_owned: the retransmission must need the stored values")
+
+    # flush while the retransmission owns the process and waits for subframe 723
+    b.action_pause(b.subframe_cycles() // 3, after_cpl=1)
+    b.proc_command(PROC_FLUSH, 33)
+    result = b.complete(retx)
+    if result.status != rx.OK or not result.flags & rx.RETX:
+        raise AssertionError("flush_owned: the retransmission must combine and pass")
+
+    b.admit(third)
+    result = b.complete(third)
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("flush_owned: the third job must run NEW with NO_STORED_DATA")
+    b.notes.append("TB 2000 bits on process 33 with NDI 1: rv 0 at M 3 (rate 2.3) fails and"
+                   " leaves the process VALID; rv 1 at M 8 (fails alone) is posted after that"
+                   " completion, acquires as RETX and waits for subframe 723; PROC_CMD flush"
+                   " of process 33 is written a third of a subframe later, while it waits; it"
+                   " still combines and passes with RETX; the third job, NDI 1 at M 12 on"
+                   " subframe 724 after the second completion, runs NEW with NO_STORED_DATA")
+    return b
+
+
+def case_disable_reenable(seed):
+    b = CaseBuilder("disable_reenable", seed)
+    b.add_carrier(0, 250, 5, default_channel(seed))
+    geometry = dict(tb_size=1000, num_rb=6, rb_start=30, proc=40, ndi=0, root=59, n_cs=3,
+                    seed_idx=0)
+    first = decode_job(b, stream_index=1, **geometry)
+    disabled = decode_job(b, stream_index=3, tb_size=600, num_rb=4, rb_start=70, proc=40, ndi=0,
+                          root=37, seed_idx=0, after_cpl=1, after_sf=4)
+    third = decode_job(b, stream_index=4, after_cpl=2, after_sf=6, **geometry)
+    b.transmit(first)
+    b.transmit(disabled)
+    b.transmit(third)
+    b.render()
+
+    b.admit(first)
+    b.complete(first)
+    b.proc_command(PROC_DISABLE, 40, after_cpl=1)
+    b.admit(disabled)
+    if b.complete(disabled).flags != rx.DISABLED:
+        raise AssertionError("disable_reenable: the second job must run DISABLED")
+    b.proc_command(PROC_ENABLE, 40, after_cpl=2)
+    b.admit(third)
+    result = b.complete(third)
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("disable_reenable: the third job must run NEW")
+    b.notes.append("TB1 (process 40, NDI 0, M 6, subframe 251) passes and leaves the process"
+                   " VALID; PROC_CMD disable after its completion; TB2 (NDI 0, TB 600 bits) on"
+                   " subframe 253, posted after the marker of 253, passes with DISABLED;"
+                   " PROC_CMD enable after its completion; TB3 carries new data with NDI 0 and"
+                   " TB1's geometry on subframe 254, posted after the next marker, and passes"
+                   " as NEW with NO_STORED_DATA, not as a RETX against TB1")
+    return b
+
+
+def case_muted(seed):
+    b = CaseBuilder("muted", seed)
+    b.add_carrier(0, 330, 2, default_channel(seed))
+    job = decode_job(b, tb_size=976, num_rb=6, rb_start=44, proc=2, root=41, seed_idx=1)
+    b.transmit(job)
+    b.render()
+    b.mute(0)
+    b.admit(job)
+    b.complete(job)
+    b.notes.append("carrier 0 is driven with zero I and Q and its markers; the QPSK job on"
+                   " subframe 331 sees only zero soft values and completes CRC_FAIL with"
+                   " ALL_ZERO and NO_STORED_DATA")
+    return b
+
+
+def case_lost_marker(seed):
+    b = CaseBuilder("lost_marker", seed)
+    b.add_carrier(0, 150, 4, default_channel(seed))
+    lost = decode_job(b, stream_index=1, tb_size=1000, num_rb=6, rb_start=10, proc=62, root=29,
+                      seed_idx=2)
+    later = decode_job(b, stream_index=3, tb_size=1000, num_rb=6, rb_start=10, proc=63, root=29,
+                       seed_idx=2)
+
+    # due after marker 153 makes subframe 151 two behind, and long after 151 would have been stored
+    lost.deadline_rel = b.subframe_cycles(3) + 30000
+    b.transmit(lost)
+    b.transmit(later)
+    b.render()
+    b.lose_marker(0, 1)
+
+    b.admit(lost)
+    b.admit(later)
+    b.kill(lost, rx.LATE)
+    b.complete(later)
+    b.notes.append("stream subframes 150 to 153 with the marker of 151 cleared (its sample"
+                   " kept); ingress sees more than 30720 samples after marker 150 and"
+                   " reports an overrun; no window starts without a marker, so subframe 151 is"
+                   " never stored and its job completes LATE by its deadline or once it is two"
+                   " behind; the job on 153 takes its number from tuser and passes; subframes"
+                   " 150 and 152 carry no job because the specification leaves open whether"
+                   " the overrun marks them bad")
+    return b
+
+
+def case_fetch_error(seed):
+    b = CaseBuilder("fetch_error", seed)
+    b.add_carrier(0, 590, 3, default_channel(seed))
+    first = decode_job(b, stream_index=1, tb_size=1000, num_rb=2, rb_start=0, proc=50, ndi=1,
+                       root=7, seed_idx=3)
+    retx = decode_job(b, stream_index=2, tb_size=1000, num_rb=6, rb_start=24, proc=50, ndi=1,
+                      root=31, n_cs=8, seed_idx=3, after_cpl=1)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    if b.complete(first).status != rx.CRC_FAIL:
+        raise AssertionError("fetch_error: the first transmission must fail")
+    b.admit(retx)
+    result = b.complete(retx, fetch_error=True)
+    if result.status != rx.OK:
+        raise AssertionError("fetch_error: the retransmission must pass alone")
+    address = rx.harq_address(b.config, 50, 0)
+    b.params["ERR_READ_ADDR"] = "%x" % address
+    b.notes.append("process 50, NDI 1, TB 1000 bits: rv 0 at M 2 (rate 1.8) fails and leaves"
+                   " the process VALID; the retransmission at M 6 acquires as RETX and its"
+                   " HARQ read of code block 0 at %x answers SLVERR once, so it completes OK"
+                   " with FETCH_ERROR, decoded from its own transmission; RETX is not"
+                   " compared" % address)
+    return b
+
+
+def case_cpl_write_error(seed):
+    b = CaseBuilder("cpl_write_error", seed)
+    b.add_carrier(0, 45, 3, default_channel(seed))
+    first = decode_job(b, stream_index=1, tb_size=480, num_rb=3, rb_start=2, proc=4, root=13,
+                       seed_idx=4)
+    second = decode_job(b, stream_index=2, tb_size=480, num_rb=3, rb_start=2, proc=6, root=13,
+                        seed_idx=4, after_cpl=1)
+    b.transmit(first)
+    b.transmit(second)
+    b.render()
+    for entry in (first, second):
+        entry.flags_mask |= rx.RETRIED
+        b.admit(entry)
+    first.flags |= rx.RETRIED
+    b.complete(first)
+    b.complete(second)
+    b.params["CPL_BASE"] = "%x" % CPL_BASE
+    b.params["ERR_WRITE_ADDR"] = "%x" % CPL_BASE
+    b.notes.append("the completion ring sits at %x and the first write to its entry 0 answers"
+                   " SLVERR once; job 0 completes once, OK with RETRIED; job 1 is posted after"
+                   " that completion, goes to entry 1 and completes OK without RETRIED"
+                   % CPL_BASE)
+    return b
+
+
+def case_multi_job_subframe(seed):
+    b = CaseBuilder("multi_job_subframe", seed)
+    b.add_carrier(0, 1000, 2, default_channel(seed))
+    jobs = [
+        decode_job(b, tb_size=256, num_rb=2, rb_start=0, proc=8, root=19, n_cs=0, seed_idx=5),
+        decode_job(b, tb_size=1800, num_rb=15, rb_start=2, proc=9, root=151, n_cs=6,
+                   seed_idx=6),
+        decode_job(b, tb_size=2800, num_rb=8, rb_start=90, modulation=1, proc=13, root=71,
+                   n_cs=11, seed_idx=7, rv=2),
+    ]
+    for entry in jobs:
+        b.transmit(entry)
+    b.render()
+    for entry in jobs:
+        b.admit(entry)
+    for entry in jobs:
+        b.complete(entry)
+    b.notes.append("three jobs on subframe 1001 of carrier 0: QPSK at RB 0 with M 2, QPSK at"
+                   " RB 2 with M 15 (radix 3 and 5), 16QAM rv 2 at RB 90 with M 8; all pass,"
+                   " completions in any order")
+    return b
+
+
 CASES = {
     "qpsk_k40": case_qpsk_k40,
     "qpsk_small": case_qpsk_small,
@@ -433,6 +839,18 @@ CASES = {
     "illegal": case_illegal,
     "qpsk_4car": case_qpsk_4car,
     "reset_mid": case_reset_mid,
+    "qam16": case_qam16,
+    "qam64": case_qam64,
+    "abort_waiting": case_abort_waiting,
+    "late_waiting": case_late_waiting,
+    "late_old_subframe": case_late_old_subframe,
+    "flush_owned": case_flush_owned,
+    "disable_reenable": case_disable_reenable,
+    "muted": case_muted,
+    "lost_marker": case_lost_marker,
+    "fetch_error": case_fetch_error,
+    "cpl_write_error": case_cpl_write_error,
+    "multi_job_subframe": case_multi_job_subframe,
 }
 
 

@@ -169,9 +169,12 @@ class ProcessTable:
         entry.error_mark = False
         return None, "NEW", flags
 
-    def release(self, desc, mode, buffers=None, killed=False, write_error=False):
+    def release(self, desc, mode, buffers=None, killed=False, write_error=False,
+                fetch_error=False):
         entry = self.entries[desc.harq_proc]
         entry.owner = None
+        if fetch_error:
+            entry.error_mark = True
         if mode == "DISABLED":
             entry.valid = False
             entry.buffers = []
@@ -246,6 +249,11 @@ def equalize(grid, desc, noise_var, channel=None):
     power = np.abs(h) ** 2
     weight = np.conj(h) / (power + noise_var)
     mu = np.mean(power / (power + noise_var))
+
+    # a silent allocation gives no estimate at all, and every soft value is then zero
+    if mu <= 0.0:
+        return np.zeros((len(air.DATA_SYMBOLS), last - first), dtype=complex), np.full(12, np.inf)
+
     data = grid[list(air.DATA_SYMBOLS), first:last] * weight
     symbols = air.deprecode(data, desc.num_rb) / mu
     effective = max((1.0 - mu) / mu, 1e-6)

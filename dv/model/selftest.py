@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import os
+import re
 import sys
 import traceback
 
@@ -307,6 +308,17 @@ def process_table_rules():
     table.enable(2)
     assert table.acquire(toggled, "h") == (None, "NEW", rx.NO_STORED_DATA)
 
+    # a killed job invalidates, a fetch error marks and keeps the entry VALID
+    table.release(toggled, "NEW", killed=True)
+    assert not table.entries[2].valid and table.entries[2].ndi == 1
+    assert table.acquire(toggled, "i") == (None, "NEW", rx.NO_STORED_DATA)
+    table.release(toggled, "NEW", [])
+    assert table.acquire(toggled, "j") == (None, "RETX", rx.RETX)
+    table.release(toggled, "RETX", [], fetch_error=True)
+    assert table.entries[2].valid and table.entries[2].error_mark
+    assert table.acquire(rx.Descriptor(harq_proc=2, ndi=0, tb_size=72), "k")[1] == "NEW"
+    assert not table.entries[2].error_mark
+
 
 @check
 def harq_layout():
@@ -389,6 +401,59 @@ def transmit_receive_loop():
 
 
 @check
+def silent_allocation_gives_zero_soft_values():
+    desc = rx.Descriptor(modulation=2, num_rb=5, rb_start=40, zc_root=7, tb_size=800)
+    grid = air.receive_grid(np.zeros(30720), np.zeros(30720), 0)
+    symbols, noise = rx.equalize(grid, desc, 1e-3)
+    soft = rx.soft_bits(symbols, noise, desc)
+    assert len(soft) == 144 * 5 * 6 and not soft.any()
+    result = rx.decode_soft(desc, soft, rx.Config())
+    assert result.status == rx.CRC_FAIL and result.flags == rx.ALL_ZERO and result.cb_crc_ok == 0
+
+
+def read_case(path):
+    def rows(name):
+        full = os.path.join(path, name)
+        if not os.path.exists(full):
+            return []
+        with open(full) as handle:
+            return [line.split() for line in handle if line.strip() and not line.startswith("#")]
+    return rows
+
+
+@check
+def case_files_follow_the_contract():
+    import mkcase
+    import tempfile
+    with tempfile.TemporaryDirectory() as folder:
+        for name, function in mkcase.CASES.items():
+            path = os.path.join(folder, name)
+            builder = function(1)
+            builder.write(path)
+            rows = read_case(path)
+            for row in rows("actions.txt"):
+                assert all(field.isdigit() for field in row[:3]), (name, row)
+                if row[3] == "W":
+                    assert len(row) == 7 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
+                    int(row[5], 16), int(row[6], 16)
+                else:
+                    assert row[3] == "P" and len(row) == 5 and row[4].isdigit(), (name, row)
+            for row in rows("params.txt"):
+                assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "BACKPRESSURE",
+                                  "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE",
+                                  "RESET_AT_CYCLE", "CASE_NOTE"), (name, row)
+            for row in rows("expect.txt"):
+                if int(row[0]) not in (rx.OK, rx.CRC_FAIL):
+                    assert int(row[5]) == 0, (name, row)
+            markers = [int(row[1], 16) & 1 for row in rows("carrier0.txt")]
+            plan = builder.carriers[0]
+            wanted = len(plan.grids) + 1 - len(plan.lost_markers)
+            assert sum(markers) == wanted, (name, sum(markers), wanted)
+            for index in plan.lost_markers:
+                assert markers[index * air.SUBFRAME_SAMPLES] == 0, name
+
+
+@check
 def cases_expect_their_outcomes():
     import mkcase
     import tempfile
@@ -400,6 +465,32 @@ def cases_expect_their_outcomes():
         "illegal": [0] + [2] * 17 + [3, 2],
         "qpsk_4car": [0] * 4,
         "reset_mid": [0, 0, 0],
+        "qam16": [0],
+        "qam64": [0],
+        "abort_waiting": [0, 10, 10, 10, 0],
+        "late_waiting": [0, 6, 0],
+        "late_old_subframe": [6, 0],
+        "flush_owned": [1, 0, 0],
+        "disable_reenable": [0, 0, 0],
+        "muted": [1],
+        "lost_marker": [6, 0],
+        "fetch_error": [1, 0],
+        "cpl_write_error": [0, 0],
+        "multi_job_subframe": [0, 0, 0],
+    }
+    wanted_flags = {
+        "qam16": [0x04],
+        "qam64": [0x04],
+        "abort_waiting": [0x00, 0x00, 0x00, 0x00, 0x04],
+        "late_waiting": [0x00, 0x00, 0x04],
+        "late_old_subframe": [0x00, 0x04],
+        "flush_owned": [0x00, 0x08, 0x04],
+        "disable_reenable": [0x04, 0x10, 0x04],
+        "muted": [0x44],
+        "lost_marker": [0x00, 0x04],
+        "fetch_error": [0x00, 0x01],
+        "cpl_write_error": [0x24, 0x04],
+        "multi_job_subframe": [0x04] * 3,
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
     with tempfile.TemporaryDirectory() as folder:
@@ -413,6 +504,8 @@ def cases_expect_their_outcomes():
             with open(os.path.join(path, "descs.txt")) as handle:
                 assert len(handle.readlines()) == len(lines)
             assert [int(line[0]) for line in lines] == wanted[name], name
+            if name in wanted_flags:
+                assert [int(line[2], 16) for line in lines] == wanted_flags[name], name
             for index, line in enumerate(lines):
                 if int(line[5]):
                     with open(os.path.join(path, "out%d.txt" % index)) as handle:
