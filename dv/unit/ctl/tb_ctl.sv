@@ -1,0 +1,1326 @@
+`timescale 1ns / 1ps
+
+module tb_ctl;
+
+  import mh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam logic [39:0] DESC_BASE = 40'h00_1000_0000;
+  localparam logic [39:0] CPL_BASE = 40'h00_2000_0000;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  always #1.252 i_clk = ~i_clk;
+
+  int cycle = 0;
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // register stand-ins
+  logic enable;
+  logic resume;
+  logic [31:0] time_value;
+  logic [3:0] desc_size;
+  logic [12:0] desc_prod;
+  logic [12:0] desc_cons;
+  logic [3:0] cpl_size;
+  logic [12:0] cpl_cons;
+  logic [12:0] cpl_prod;
+  logic init_done;
+  logic cpl_halted;
+  logic idle;
+  logic [3:0] car_enable;
+  logic [3:0] car_abort;
+  logic [23:0] harq_stride;
+  logic [31:0] harq_size;
+  logic [15:0][30:0] seed;
+  logic [6:0] irq_cause;
+  logic stat_job;
+  logic stat_crc_fail;
+  logic stat_killed;
+
+  // bus
+  logic ar_valid;
+  logic ar_ready;
+  logic [39:0] ar_addr;
+  logic [7:0] ar_len;
+  logic [3:0] ar_id;
+  logic r_valid;
+  logic [255:0] r_data;
+  logic [1:0] r_resp;
+  logic r_last;
+  logic [3:0] r_id;
+  logic aw_valid;
+  logic aw_ready;
+  logic [39:0] aw_addr;
+  logic [7:0] aw_len;
+  logic [3:0] aw_id;
+  logic w_valid;
+  logic w_ready;
+  logic [255:0] w_data;
+  logic [31:0] w_strb;
+  logic w_last;
+  logic b_valid;
+  logic [1:0] b_resp;
+  logic [3:0] b_id;
+
+  // unit stand-ins
+  logic seg_valid;
+  logic seg_ready;
+  logic [17:0] seg_tb_size;
+  mod_e seg_modulation;
+  logic [6:0] seg_num_rb;
+  logic seg_rsp_valid;
+  logic seg_legal;
+  seg_t seg;
+  logic acq_valid;
+  logic acq_ready;
+  harq_acq_t acq;
+  logic acq_rsp_valid;
+  harq_acq_rsp_t acq_rsp;
+  logic rel_valid;
+  logic rel_ready;
+  harq_rel_t rel;
+  logic flags_valid;
+  harq_flags_t flags;
+  logic sf_bad_valid;
+  logic [1:0] sf_bad_carrier;
+  logic [9:0] sf_bad_subframe;
+  logic sf_valid;
+  sf_event_t sf;
+  logic [3:0][9:0] newest_sf;
+  logic [3:0] newest_sf_valid;
+  logic fe_job_valid;
+  logic fe_job_ready;
+  fe_job_t fe_job;
+  logic est_valid;
+  est_t est;
+  logic late_valid;
+  logic [5:0] late_slot;
+  logic be_job_valid;
+  logic be_job_ready;
+  be_job_t be_job;
+  logic parity_err_valid;
+  logic [5:0] parity_err_slot;
+  logic err_valid;
+  logic [5:0] err_slot;
+  kill_reason_e err_reason;
+  logic res_valid;
+  job_result_t res;
+  logic kill_valid;
+  logic [5:0] kill_slot;
+  logic [63:0] busy;
+
+  mh_ctl dut (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_enable(enable),
+      .i_resume(resume),
+      .i_time(time_value),
+      .i_desc_base(DESC_BASE),
+      .i_desc_size(desc_size),
+      .i_desc_prod(desc_prod),
+      .o_desc_cons(desc_cons),
+      .i_cpl_base(CPL_BASE),
+      .i_cpl_size(cpl_size),
+      .i_cpl_cons(cpl_cons),
+      .o_cpl_prod(cpl_prod),
+      .o_init_done(init_done),
+      .o_cpl_halted(cpl_halted),
+      .o_idle(idle),
+      .i_car_enable(car_enable),
+      .i_car_abort(car_abort),
+      .i_harq_stride(harq_stride),
+      .i_harq_size(harq_size),
+      .i_seed(seed),
+      .o_irq_cause(irq_cause),
+      .o_stat_job(stat_job),
+      .o_stat_crc_fail(stat_crc_fail),
+      .o_stat_killed(stat_killed),
+      .i_harq_init_done(1'b1),
+      .i_rrec_init_done(1'b1),
+      .o_ar_valid(ar_valid),
+      .i_ar_ready(ar_ready),
+      .o_ar_addr(ar_addr),
+      .o_ar_len(ar_len),
+      .o_ar_id(ar_id),
+      .i_r_valid(r_valid),
+      .i_r_data(r_data),
+      .i_r_resp(r_resp),
+      .i_r_last(r_last),
+      .i_r_id(r_id),
+      .o_aw_valid(aw_valid),
+      .i_aw_ready(aw_ready),
+      .o_aw_addr(aw_addr),
+      .o_aw_len(aw_len),
+      .o_aw_id(aw_id),
+      .o_w_valid(w_valid),
+      .i_w_ready(w_ready),
+      .o_w_data(w_data),
+      .o_w_strb(w_strb),
+      .o_w_last(w_last),
+      .i_b_valid(b_valid),
+      .i_b_resp(b_resp),
+      .i_b_id(b_id),
+      .o_seg_valid(seg_valid),
+      .i_seg_ready(seg_ready),
+      .o_seg_tb_size(seg_tb_size),
+      .o_seg_modulation(seg_modulation),
+      .o_seg_num_rb(seg_num_rb),
+      .i_seg_rsp_valid(seg_rsp_valid),
+      .i_seg_legal(seg_legal),
+      .i_seg(seg),
+      .o_acq_valid(acq_valid),
+      .i_acq_ready(acq_ready),
+      .o_acq(acq),
+      .i_acq_rsp_valid(acq_rsp_valid),
+      .i_acq_rsp(acq_rsp),
+      .o_rel_valid(rel_valid),
+      .i_rel_ready(rel_ready),
+      .o_rel(rel),
+      .i_flags_valid(flags_valid),
+      .i_flags(flags),
+      .i_sf_bad_valid(sf_bad_valid),
+      .i_sf_bad_carrier(sf_bad_carrier),
+      .i_sf_bad_subframe(sf_bad_subframe),
+      .i_sf_valid(sf_valid),
+      .i_sf(sf),
+      .i_newest_sf(newest_sf),
+      .i_newest_sf_valid(newest_sf_valid),
+      .o_fe_job_valid(fe_job_valid),
+      .i_fe_job_ready(fe_job_ready),
+      .o_fe_job(fe_job),
+      .i_est_valid(est_valid),
+      .i_est(est),
+      .i_late_valid(late_valid),
+      .i_late_slot(late_slot),
+      .o_be_job_valid(be_job_valid),
+      .i_be_job_ready(be_job_ready),
+      .o_be_job(be_job),
+      .i_parity_err_valid(parity_err_valid),
+      .i_parity_err_slot(parity_err_slot),
+      .i_err_valid(err_valid),
+      .i_err_slot(err_slot),
+      .i_err_reason(err_reason),
+      .i_res_valid(res_valid),
+      .i_res(res),
+      .o_kill_valid(kill_valid),
+      .o_kill_slot(kill_slot),
+      .i_busy(busy)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, msg);
+  endtask
+
+  always @(posedge i_clk) time_value <= i_rst_n ? time_value + 1 : 32'd0;
+
+  // ---------------------------------------------------------------------------------------------
+  // memory: descriptor and completion rings, fixed latency, injected error responses
+
+  int mem_latency = 20;
+  logic [255:0] mem[logic [34:0]];
+  int read_error[logic [34:0]];
+  int write_error[logic [34:0]];
+  int writes_to[logic [34:0]];
+  int outstanding_writes = 0;
+  int max_outstanding_writes = 0;
+
+  typedef struct {
+    logic [39:0] addr;
+    int due;
+    logic [1:0] resp;
+  } mem_op_t;
+
+  mem_op_t read_q[$];
+  mem_op_t write_b_q[$];
+  logic [39:0] aw_q[$];
+
+  assign ar_ready = 1'b1;
+  assign aw_ready = 1'b1;
+  assign w_ready  = 1'b1;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_q.delete();
+      write_b_q.delete();
+      aw_q.delete();
+      r_valid <= 1'b0;
+      b_valid <= 1'b0;
+      outstanding_writes = 0;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        mem_op_t op;
+        if (ar_len != 0) fail("descriptor read longer than one beat");
+        op.addr = ar_addr;
+        op.due  = cycle + mem_latency;
+        op.resp = 2'b00;
+        if (read_error.exists(ar_addr[39:5]) && read_error[ar_addr[39:5]] > 0) begin
+          read_error[ar_addr[39:5]]--;
+          op.resp = SLVERR;
+        end
+        read_q.push_back(op);
+      end
+      r_valid <= 1'b0;
+      if (read_q.size() > 0 && read_q[0].due <= cycle) begin
+        mem_op_t op;
+        op = read_q.pop_front();
+        r_valid <= 1'b1;
+        r_data <= mem.exists(op.addr[39:5]) ? mem[op.addr[39:5]] : '0;
+        r_resp <= op.resp;
+        r_last <= 1'b1;
+        r_id <= 4'd0;
+      end
+
+      if (aw_valid && aw_ready) begin
+        aw_q.push_back(aw_addr);
+        outstanding_writes++;
+        if (outstanding_writes > max_outstanding_writes) begin
+          max_outstanding_writes = outstanding_writes;
+        end
+        if (aw_len != 0) fail("completion write longer than one beat");
+      end
+      if (w_valid && w_ready) begin
+        mem_op_t op;
+        if (aw_q.size() == 0) fail("w beat before its aw");
+        else begin
+          op.addr = aw_q.pop_front();
+          op.due  = cycle + mem_latency;
+          op.resp = 2'b00;
+          if (!w_last || w_strb != '1) fail("completion beat strobes or last");
+          if (write_error.exists(op.addr[39:5]) && write_error[op.addr[39:5]] > 0) begin
+            write_error[op.addr[39:5]]--;
+            op.resp = SLVERR;
+          end else begin
+            mem[op.addr[39:5]] = w_data;
+          end
+          writes_to[op.addr[39:5]] = writes_to.exists(op.addr[39:5]) ?
+              writes_to[op.addr[39:5]] + 1 : 1;
+          write_b_q.push_back(op);
+        end
+      end
+      b_valid <= 1'b0;
+      if (write_b_q.size() > 0 && write_b_q[0].due <= cycle) begin
+        mem_op_t op;
+        op = write_b_q.pop_front();
+        b_valid <= 1'b1;
+        b_resp  <= op.resp;
+        b_id    <= 4'd1;
+        outstanding_writes--;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // segmentation responder: LTE segmentation with Z = 6144, written from the air format
+
+  function automatic int k_of(input int i);
+    if (i < 60) return 40 + 8 * i;
+    if (i < 92) return 528 + 16 * (i - 60);
+    if (i < 124) return 1056 + 32 * (i - 92);
+    return 2112 + 64 * (i - 124);
+  endfunction
+
+  function automatic seg_t segment(input int tb, input int qm, input int m, output logic legal);
+    int   b;
+    int   c;
+    int   bp;
+    int   kp;
+    int   km;
+    int   kpi;
+    int   kmi;
+    int   cm;
+    int   gp;
+    int   gamma;
+    seg_t s;
+    b = tb + 24;
+    if (b <= 6144) begin
+      c  = 1;
+      bp = b;
+    end else begin
+      c  = (b + 6144 - 24 - 1) / (6144 - 24);
+      bp = b + 24 * c;
+    end
+    kpi = 0;
+    while (kpi < 187 && c * k_of(kpi) < bp) kpi++;
+    kp = k_of(kpi);
+    if (c == 1) begin
+      km  = 0;
+      kmi = 0;
+      cm  = 0;
+    end else begin
+      kmi = (kpi > 0) ? kpi - 1 : 0;
+      km  = k_of(kmi);
+      cm  = (c * kp - bp) / (kp - km);
+    end
+    gp = 144 * m;
+    gamma = gp % c;
+    s.c = 6'(c);
+    s.c_minus = 6'(cm);
+    s.k_plus = 13'(kp);
+    s.k_minus = 13'(km);
+    s.k_plus_idx = 8'(kpi);
+    s.k_minus_idx = 8'(kmi);
+    s.filler = 13'((c - cm) * kp + cm * km - bp);
+    s.e_small = 17'(qm * (gp / c));
+    s.e_large = 17'(qm * ((gp + c - 1) / c));
+    s.n_small = 6'(c - gamma);
+    legal = (c <= 32);
+    for (int r = 0; r < c; r++) begin
+      int k;
+      int e;
+      k = (r < cm) ? km : kp;
+      e = (r < c - gamma) ? qm * (gp / c) : qm * ((gp + c - 1) / c);
+      if (e > 96 * (k + 4)) legal = 1'b0;
+    end
+    return s;
+  endfunction
+
+  int seg_delay = 0;
+  logic [17:0] seg_req_tb;
+  int seg_req_qm;
+  int seg_req_m;
+  int seg_calls = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_ready <= 1'b0;
+      seg_rsp_valid <= 1'b0;
+      seg_delay = 0;
+    end else begin
+      seg_rsp_valid <= 1'b0;
+      if (seg_valid && seg_ready) begin
+        seg_req_tb = seg_tb_size;
+        seg_req_qm = 2 + 2 * int'(seg_modulation);
+        seg_req_m  = int'(seg_num_rb);
+        seg_delay  = 30;
+        seg_calls++;
+        seg_ready <= 1'b0;
+      end else if (seg_delay > 1) begin
+        seg_delay--;
+      end else if (seg_delay == 1) begin
+        logic legal;
+        seg_delay = 0;
+        seg <= segment(int'(seg_req_tb), seg_req_qm, seg_req_m, legal);
+        seg_legal <= legal;
+        seg_rsp_valid <= 1'b1;
+      end else begin
+        seg_ready <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // harq process table stand-in: ownership, NDI and TB size per process
+
+  logic proc_owned[2048];
+  logic proc_valid[2048];
+  logic proc_ndi[2048];
+  int proc_tb[2048];
+  int acquires = 0;
+  int releases = 0;
+  int rel_invalidate[int];
+  harq_acq_t acq_q[$];
+
+  assign acq_ready = 1'b1;
+  assign rel_ready = 1'b1;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_rsp_valid <= 1'b0;
+      acq_q.delete();
+      for (int p = 0; p < 2048; p++) begin
+        proc_owned[p] = 1'b0;
+        proc_valid[p] = 1'b0;
+        proc_ndi[p] = 1'b0;
+        proc_tb[p] = 0;
+      end
+    end else begin
+      acq_rsp_valid <= 1'b0;
+      if (acq_valid && acq_ready) begin
+        acq_q.push_back(acq);
+        acquires++;
+      end
+      if (acq_q.size() > 0) begin
+        harq_acq_t a;
+        harq_acq_rsp_t r;
+        a = acq_q.pop_front();
+        r.slot = a.slot;
+        r.no_stored_data = 1'b0;
+        r.mode = HM_NEW;
+        if (proc_owned[a.harq_proc]) r.result = ACQ_BUSY;
+        else if (proc_valid[a.harq_proc] && proc_ndi[a.harq_proc] == a.ndi
+                 && proc_tb[a.harq_proc] != int'(a.tb_size))
+          r.result = ACQ_ILLEGAL;
+        else begin
+          r.result = ACQ_GRANTED;
+          if (proc_valid[a.harq_proc] && proc_ndi[a.harq_proc] == a.ndi) r.mode = HM_RETX;
+          proc_owned[a.harq_proc] = 1'b1;
+          proc_ndi[a.harq_proc] = a.ndi;
+          proc_tb[a.harq_proc] = int'(a.tb_size);
+        end
+        acq_rsp <= r;
+        acq_rsp_valid <= 1'b1;
+      end
+      if (rel_valid && rel_ready && busy[rel.slot]) begin
+        fail($sformatf("slot %0d released while a unit holds it", rel.slot));
+      end
+      if (rel_valid && rel_ready) begin
+        if (!proc_owned[rel.harq_proc])
+          fail($sformatf("release of unowned process %0d", rel.harq_proc));
+        proc_owned[rel.harq_proc] = 1'b0;
+        proc_valid[rel.harq_proc] = !rel.invalidate;
+        rel_invalidate[int'(rel.harq_proc)] = int'(rel.invalidate);
+        releases++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // back-end stand-in: a dispatched job holds its slot for run_cycles, then reports its result
+
+  int run_cycles = 100;
+  int busy_delay = 0;
+  int busy_start[64];
+  logic fe_ready_en = 1'b1;
+  int slot_left[64];
+  logic slot_running[64];
+  int kill_drain[64];
+  int fe_order[$];
+  int be_order[$];
+  int fe_proc_order[$];
+  int slot_proc[64];
+  logic crc_fail_proc[2048];
+  logic all_zero_proc[2048];
+  logic output_error_proc[2048];
+  logic fetch_error_proc[2048];
+  logic write_error_proc[2048];
+  int kills_seen = 0;
+  int field_checks = 0;
+
+  assign fe_job_ready = fe_ready_en;
+  assign be_job_ready = 1'b1;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid <= 1'b0;
+      est_valid <= 1'b0;
+      flags_valid <= 1'b0;
+      busy <= '0;
+      for (int s = 0; s < 64; s++) begin
+        slot_left[s] = 0;
+        slot_running[s] = 1'b0;
+        kill_drain[s] = 0;
+        busy_start[s] = 0;
+      end
+    end else begin
+      res_valid   <= 1'b0;
+      est_valid   <= 1'b0;
+      flags_valid <= 1'b0;
+      if (fe_job_valid && fe_job_ready) begin
+        fe_order.push_back(int'(fe_job.slot));
+        slot_running[fe_job.slot] = 1'b1;
+        slot_left[fe_job.slot] = run_cycles;
+        // busy_delay postpones the busy bit past the accepting cycle
+        if (busy_delay == 0) busy[fe_job.slot] <= 1'b1;
+        else busy_start[fe_job.slot] = busy_delay;
+      end
+      for (int s = 0; s < 64; s++) begin
+        if (busy_start[s] > 0) begin
+          busy_start[s]--;
+          if (busy_start[s] == 0) begin
+            busy[s] <= 1'b1;
+            if (!slot_running[s]) kill_drain[s] = 3;
+          end
+        end
+      end
+      // job fields against the posted descriptor, c_init from the seed table
+      if (fe_job_valid && fe_job_ready && be_job_valid && be_job_ready) begin
+        desc_t d;
+        field_checks++;
+        d = desc_by_proc[int'(be_job.harq_proc)];
+        if (fe_job.slot != be_job.slot || fe_job.carrier != d.carrier
+            || fe_job.subframe != d.subframe || fe_job.modulation != mod_e'(d.modulation)
+            || fe_job.rb_start != d.rb_start || fe_job.num_rb != d.num_rb
+            || fe_job.zc_root != d.zc_root || fe_job.n_cs != d.n_cs
+            || fe_job.c_init != (seed[d.seed_idx] ^ {11'd0, d.subframe, 10'd0} >> 1)) begin
+          fail($sformatf("front-end job fields of process %0d", be_job.harq_proc));
+        end
+        if (be_job.rv != d.rv || be_job.tb_size != d.tb_size || be_job.num_rb != d.num_rb
+            || be_job.out_addr != {d.out_addr_hi, d.out_addr_lo} || be_job.seg.c != 6'd1
+            || be_job.seg.k_plus != 13'd1024 || be_job.harq_mode != HM_NEW
+            && !(d.harq_proc == 11'd1100)) begin
+          fail($sformatf("back-end job fields of process %0d", be_job.harq_proc));
+        end
+      end
+      if (be_job_valid && be_job_ready) begin
+        be_order.push_back(int'(be_job.slot));
+        fe_proc_order.push_back(int'(be_job.harq_proc));
+        slot_proc[be_job.slot] = int'(be_job.harq_proc);
+      end
+      if (kill_valid) begin
+        kills_seen++;
+        if (slot_running[kill_slot]) begin
+          slot_running[kill_slot] = 1'b0;
+          kill_drain[kill_slot]   = 3;
+        end
+      end
+      for (int s = 0; s < 64; s++) begin
+        if (kill_drain[s] > 0) begin
+          kill_drain[s]--;
+          if (kill_drain[s] == 0) busy[s] <= 1'b0;
+        end
+      end
+      // one result per cycle, lowest slot first
+      for (int s = 0; s < 64; s++) begin
+        if (slot_running[s] && slot_left[s] > 0) slot_left[s]--;
+      end
+      for (int s = 0; s < 64; s++) begin
+        if (slot_running[s] && slot_left[s] == 0) begin
+          slot_running[s] = 1'b0;
+          res.slot <= 6'(s);
+          res.tb_crc_ok <= !crc_fail_proc[slot_proc[s]];
+          res.cb_crc_ok <= crc_fail_proc[slot_proc[s]] ? 32'h0 : 32'h1;
+          res.max_iterations <= 8'd3;
+          res.all_zero <= all_zero_proc[slot_proc[s]];
+          res.output_error <= output_error_proc[slot_proc[s]];
+          flags.slot <= 6'(s);
+          flags.fetch_error <= fetch_error_proc[slot_proc[s]];
+          flags.write_error <= write_error_proc[slot_proc[s]];
+          flags_valid <= fetch_error_proc[slot_proc[s]] || write_error_proc[slot_proc[s]];
+          res_valid <= 1'b1;
+          est.slot <= 6'(s);
+          est.noise_var <= 16'(100 + s);
+          est.timing_offset <= 16'(s);
+          est_valid <= 1'b1;
+          busy[s] <= 1'b0;
+          break;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // host: descriptor posting and completion consumption
+
+  typedef struct {
+    int proc;
+    status_e status;
+    int cpl_cycle;
+    logic done;
+    logic retried;
+    int slot;
+  } job_expect_t;
+
+  job_expect_t expect_by_index[int];
+  desc_t desc_by_proc[int];
+  int posted = 0;
+  int completed = 0;
+  int cpl_order[$];
+  logic consume_en = 1'b1;
+  logic expect_retried[int];
+  cpl_flags_t expect_flags[int];
+
+  function automatic logic [255:0] make_desc(
+      input int opcode, input int carrier, input int modulation, input int ndi, input int proc,
+      input int subframe, input int rb_start, input int num_rb, input int zc_root, input int n_cs,
+      input int tb, input logic [31:0] deadline, input logic [39:0] out_addr,
+      input int seed_idx = 3);
+    desc_t d;
+    d = '0;
+    d.opcode = 4'(opcode);
+    d.carrier = 2'(carrier);
+    d.modulation = 2'(modulation);
+    d.rv = 2'(proc % 4);
+    d.ndi = 1'(ndi);
+    d.tag = 16'(proc);
+    d.harq_proc = 11'(proc);
+    d.subframe = 10'(subframe);
+    d.seed_idx = 4'(seed_idx);
+    d.rb_start = 7'(rb_start);
+    d.num_rb = 7'(num_rb);
+    d.zc_root = 11'(zc_root);
+    d.n_cs = 4'(n_cs);
+    d.tb_size = 18'(tb);
+    d.deadline = deadline;
+    d.out_addr_lo = out_addr[31:0];
+    d.out_addr_hi = out_addr[39:32];
+    return 256'(d);
+  endfunction
+
+  task automatic post(input logic [255:0] d, input status_e status);
+    logic [12:0] mask;
+    job_expect_t e;
+    desc_t dd;
+    dd   = desc_t'(d);
+    mask = 13'((1 << desc_size) - 1);
+    // the host never posts more than the ring holds
+    while (((desc_prod - desc_cons) & ((2 << desc_size) - 1)) >= (1 << desc_size)) begin
+      @(posedge i_clk);
+    end
+    mem[(DESC_BASE+40'({27'd0, desc_prod&mask}<<5))>>5] = d;
+    e.proc = int'(dd.harq_proc);
+    e.status = status;
+    e.done = 1'b0;
+    e.cpl_cycle = 0;
+    e.retried = 1'b0;
+    e.slot = -1;
+    if (expect_by_index.exists(int'(desc_prod)) && !expect_by_index[int'(desc_prod)].done) begin
+      fail("descriptor index reused before completion");
+    end
+    expect_by_index[int'(desc_prod)] = e;
+    desc_by_proc[int'(dd.harq_proc)] = dd;
+    desc_prod <= 13'((desc_prod + 1) & ((2 << desc_size) - 1));
+    posted++;
+    @(posedge i_clk);
+  endtask
+
+  // the host reads completions in ring order and frees the entries
+  always @(posedge i_clk) begin
+    if (i_rst_n && consume_en && cpl_cons != cpl_prod) begin
+      logic [12:0] mask;
+      cpl_t c;
+      int idx;
+      mask = 13'((1 << cpl_size) - 1);
+      c = cpl_t'(mem[(CPL_BASE+40'({27'd0, cpl_cons&mask}<<5))>>5]);
+      idx = int'(c.desc_index);
+      if (!expect_by_index.exists(idx)) begin
+        fail($sformatf("completion for unknown descriptor index %0d", idx));
+      end else if (expect_by_index[idx].done) begin
+        fail($sformatf("duplicate completion for descriptor index %0d", idx));
+      end else begin
+        if (status_e'(c.status) != expect_by_index[idx].status) begin
+          fail($sformatf(
+               "index %0d proc %0d: status %0d want %0d",
+               idx,
+               expect_by_index[idx].proc,
+               c.status,
+               expect_by_index[idx].status
+               ));
+        end
+        if (c.status inside {ST_ILLEGAL, ST_PROCESS_BUSY, ST_DESC_ERROR} && c.slot != 0) begin
+          fail($sformatf("index %0d: rejected descriptor reports slot %0d", idx, c.slot));
+        end
+        if (c.status != ST_DESC_ERROR && int'(c.harq_proc) != expect_by_index[idx].proc) begin
+          fail($sformatf("index %0d: harq_proc %0d", idx, c.harq_proc));
+        end
+        if (c.status == ST_OK && (c.cb_crc_ok != 32'h1 || c.num_cb != 8'd1
+            || c.max_iterations != 8'd3 || c.noise_var != 16'(100 + c.slot))) begin
+          fail($sformatf("index %0d: result fields", idx));
+        end
+        if (expect_retried.exists(idx) && c.flags.ring_retry != expect_retried[idx]) begin
+          fail($sformatf("index %0d: RETRIED flag %0d", idx, c.flags.ring_retry));
+        end
+        if (expect_flags.exists(idx) && c.flags[4:0] != expect_flags[idx][4:0]) begin
+          fail($sformatf(
+               "index %0d: flags %02x want %02x", idx, c.flags[4:0], expect_flags[idx][4:0]));
+        end
+        if (expect_flags.exists(idx) && c.flags.all_zero != expect_flags[idx].all_zero) begin
+          fail($sformatf("index %0d: ALL_ZERO flag", idx));
+        end
+        if (c.finish_time > time_value) fail("finish time in the future");
+        expect_by_index[idx].done = 1'b1;
+        expect_by_index[idx].cpl_cycle = cycle;
+        expect_by_index[idx].retried = c.flags.ring_retry;
+        expect_by_index[idx].slot = int'(c.slot);
+        cpl_order.push_back(idx);
+        completed++;
+      end
+      cpl_cons <= 13'((cpl_cons + 1) & ((2 << cpl_size) - 1));
+    end
+  end
+
+  task automatic wait_completed(input int count, input int limit);
+    int start;
+    start = cycle;
+    while (completed < count && cycle - start < limit) @(posedge i_clk);
+    if (completed < count)
+      fail($sformatf("%0d of %0d completions after %0d cycles", completed, count, limit));
+  endtask
+
+  task automatic subframe_ready(input int carrier, input int subframe, input logic bad = 1'b0);
+    sf.carrier <= 2'(carrier);
+    sf.subframe <= 10'(subframe);
+    sf.bad <= bad;
+    sf_valid <= 1'b1;
+    @(posedge i_clk);
+    sf_valid <= 1'b0;
+  endtask
+
+  task automatic reset_dut(input int cpl_n, input int desc_n);
+    i_rst_n <= 1'b0;
+    enable  <= 1'b0;
+    repeat (4) @(posedge i_clk);
+    desc_size <= 4'(desc_n);
+    cpl_size  <= 4'(cpl_n);
+    desc_prod <= '0;
+    cpl_cons  <= '0;
+    expect_by_index.delete();
+    expect_retried.delete();
+    expect_flags.delete();
+    rel_invalidate.delete();
+    fe_order.delete();
+    be_order.delete();
+    fe_proc_order.delete();
+    cpl_order.delete();
+    read_error.delete();
+    write_error.delete();
+    writes_to.delete();
+    posted = 0;
+    completed = 0;
+    acquires = 0;
+    releases = 0;
+    kills_seen = 0;
+    seg_calls = 0;
+    max_outstanding_writes = 0;
+    for (int p = 0; p < 2048; p++) begin
+      crc_fail_proc[p] = 1'b0;
+      all_zero_proc[p] = 1'b0;
+      output_error_proc[p] = 1'b0;
+      fetch_error_proc[p] = 1'b0;
+      write_error_proc[p] = 1'b0;
+    end
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+    enable <= 1'b1;
+    repeat (2) @(posedge i_clk);
+  endtask
+
+  function automatic logic [31:0] far_deadline();
+    return time_value + 32'd1_000_000;
+  endfunction
+
+  // a legal decode: QPSK, M = 10, TB 1000 bits, C = 1
+  function automatic logic [255:0] good(input int proc, input int carrier, input int subframe,
+                                        input logic [31:0] deadline);
+    return make_desc(
+        1,
+        carrier,
+        0,
+        0,
+        proc,
+        subframe,
+        0,
+        10,
+        5,
+        3,
+        1000,
+        deadline,
+        40'h30_0000_0000 + 40'(proc * 4096)
+    );
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    enable = 1'b0;
+    resume = 1'b0;
+    desc_size = 4'd3;
+    desc_prod = '0;
+    cpl_size = 4'd2;
+    cpl_cons = '0;
+    car_enable = 4'b1111;
+    car_abort = '0;
+    harq_stride = 24'h00_E000;
+    harq_size = 32'h1000_0000;
+    for (int i = 0; i < 16; i++) seed[i] = 31'(32'h1234_5677 * (i + 1));
+    flags = '0;
+    sf_bad_valid = 1'b0;
+    sf_bad_carrier = '0;
+    sf_bad_subframe = '0;
+    sf_valid = 1'b0;
+    sf = '0;
+    newest_sf = '0;
+    newest_sf_valid = '0;
+    late_valid = 1'b0;
+    late_slot = '0;
+    parity_err_valid = 1'b0;
+    parity_err_slot = '0;
+    err_valid = 1'b0;
+    err_slot = '0;
+    err_reason = KILL_TIMEOUT;
+
+    test_ring_order();
+    test_illegal();
+    test_process_busy();
+    test_dispatch_order();
+    test_outstanding_and_retry();
+    test_halt_resume();
+    test_deadline();
+    test_old_subframe();
+    test_abort();
+    test_kill_sources();
+    test_desc_error();
+    test_kill_64();
+    test_results_and_flags();
+    test_kill_at_dispatch();
+    test_evicted_subframe();
+    test_ring_full();
+    test_reset_mid_traffic();
+
+    $display("job field checks %0d", field_checks);
+    if (field_checks < 50) fail("too few dispatched jobs checked field by field");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // admission, ring order, completion indices with wrap on both rings
+  task automatic test_ring_order();
+    $display("[%0d] ring order", cycle);
+    reset_dut(2, 3);
+    for (int j = 0; j < 12; j++) begin
+      if (j % 4 == 3) crc_fail_proc[10+j] = 1'b1;
+      post(good(10 + j, j % 2, 40, far_deadline()), (j % 4 == 3) ? ST_CRC_FAIL : ST_OK);
+      if (j == 6) begin
+        subframe_ready(0, 40);
+        subframe_ready(1, 40);
+      end
+    end
+    wait_completed(12, 20000);
+    if (desc_cons != 13'd12) fail($sformatf("DESC_CONS %0d want 12", desc_cons));
+    if (cpl_prod != 13'd4) fail($sformatf("CPL_PROD %0d want 12 mod 8 = 4", cpl_prod));
+    if (fe_order != be_order) fail("front-end and back-end job orders differ");
+    if (acquires != 12 || releases != 12) fail("acquire or release count");
+    if (!idle) fail("slots left occupied");
+  endtask
+
+  // every kind of illegal descriptor completes at once, with no acquire and no slot
+  task automatic test_illegal();
+    logic [31:0] d;
+    $display("[%0d] illegal descriptors", cycle);
+    reset_dut(4, 5);
+    car_enable <= 4'b0111;
+    d = far_deadline();
+    post(make_desc(0, 0, 0, 0, 1, 7, 0, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(5, 0, 0, 0, 2, 7, 0, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 3, 0, 0, 3, 7, 0, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 4, 7, 0, 7, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 5, 7, 0, 0, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 6, 7, 91, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 7, 7, 0, 10, 0, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 8, 7, 0, 10, 113, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 9, 7, 0, 10, 5, 12, 1000, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 10, 7, 0, 10, 5, 3, 0, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 11, 7, 0, 10, 5, 3, 1004, d, 40'h1000), ST_ILLEGAL);
+    post(make_desc(1, 0, 0, 0, 12, 7, 0, 10, 5, 3, 1000, d, 40'h1010), ST_ILLEGAL);
+    // C = 36 code blocks
+    post(make_desc(1, 0, 2, 0, 13, 7, 0, 100, 5, 3, 216000, d, 40'h1000), ST_ILLEGAL);
+    // K = 40 at 64QAM over 100 RBs needs E above 96 (K + 4)
+    post(make_desc(1, 0, 2, 0, 14, 7, 0, 100, 5, 3, 16, d, 40'h1000), ST_ILLEGAL);
+    // C = 5 code blocks do not fit a stride of 4 areas
+    harq_stride <= 24'(4 * 14336);
+    post(make_desc(1, 0, 0, 0, 15, 7, 0, 100, 5, 3, 30000, d, 40'h1000), ST_ILLEGAL);
+    // process 9 ends past the window of 9 strides
+    harq_size <= 32'(9 * 4 * 14336);
+    post(make_desc(1, 0, 0, 0, 9, 7, 0, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+    wait_completed(16, 20000);
+    if (acquires != 0) fail($sformatf("%0d acquires for illegal descriptors", acquires));
+    if (!idle) fail("illegal descriptor took a slot");
+    if (fe_order.size() != 0) fail("illegal descriptor dispatched");
+    // the limits themselves are legal: process 8 fits, N_CS 11, ZC_ROOT N_ZC - 1, RB 90 + 10
+    post(make_desc(1, 0, 0, 0, 8, 7, 90, 10, 112, 11, 1000, d, 40'h1000), ST_OK);
+    subframe_ready(0, 7);
+    wait_completed(17, 20000);
+    // same NDI and another TB size on a valid process
+    post(make_desc(1, 0, 0, 0, 8, 7, 0, 10, 5, 3, 2000, d, 40'h1000), ST_ILLEGAL);
+    wait_completed(18, 20000);
+    if (acquires != 2) fail($sformatf("acquires %0d want 2", acquires));
+    if (!idle) fail("geometry-illegal descriptor kept a slot");
+    harq_stride <= 24'h00_E000;
+    harq_size   <= 32'h1000_0000;
+    car_enable  <= 4'b1111;
+  endtask
+
+  // a process owned by a waiting job gives PROCESS_BUSY and no slot
+  task automatic test_process_busy();
+    $display("[%0d] process busy", cycle);
+    reset_dut(4, 4);
+    post(good(77, 2, 9, far_deadline()), ST_OK);
+    post(good(77, 2, 9, far_deadline()), ST_PROCESS_BUSY);
+    wait_completed(1, 5000);
+    repeat (20) @(posedge i_clk);
+    if (dut.u_admit.state_r != 0) fail("admission not idle");
+    if ($countones(dut.occ_r) != 1) fail("PROCESS_BUSY took a slot");
+    subframe_ready(2, 9);
+    wait_completed(2, 5000);
+  endtask
+
+  // oldest subframe end first, then ring order
+  task automatic test_dispatch_order();
+    int want[$];
+    $display("[%0d] dispatch order", cycle);
+    reset_dut(4, 4);
+    fe_ready_en <= 1'b0;
+    post(good(100, 0, 5, far_deadline()), ST_OK);
+    post(good(101, 1, 7, far_deadline()), ST_OK);
+    post(good(102, 0, 5, far_deadline()), ST_OK);
+    post(good(103, 1, 7, far_deadline()), ST_OK);
+    post(good(104, 0, 6, far_deadline()), ST_OK);
+    repeat (400) @(posedge i_clk);
+    subframe_ready(1, 7);
+    repeat (5) @(posedge i_clk);
+    subframe_ready(0, 5);
+    repeat (5) @(posedge i_clk);
+    subframe_ready(0, 6);
+    // a job admitted after its subframe is ready goes behind the older ones of that subframe
+    post(good(105, 0, 5, far_deadline()), ST_OK);
+    repeat (300) @(posedge i_clk);
+    fe_ready_en <= 1'b1;
+    wait_completed(6, 20000);
+    want = '{101, 103, 100, 102, 105, 104};
+    if (fe_proc_order != want) begin
+      fail("dispatch order");
+      foreach (fe_proc_order[i]) $display("  dispatched %0d", fe_proc_order[i]);
+    end
+    if (fe_order != be_order) fail("front-end and back-end job orders differ");
+  endtask
+
+  // up to four completion writes in flight; a single error is retried with RETRIED set
+  task automatic test_outstanding_and_retry();
+    logic [12:0] mask;
+    $display("[%0d] outstanding writes and retry", cycle);
+    reset_dut(4, 4);
+    mem_latency = 120;
+    run_cycles  = 10;
+    fe_ready_en <= 1'b0;
+    for (int j = 0; j < 10; j++) post(good(200 + j, 3, 11, far_deadline()), ST_OK);
+    // second completion entry fails once, the fifth fails four times and then succeeds
+    write_error[(CPL_BASE+40'(1*32))>>5] = 1;
+    write_error[(CPL_BASE+40'(4*32))>>5] = 4;
+    expect_retried[1] = 1'b1;
+    repeat (2000) @(posedge i_clk);
+    subframe_ready(3, 11);
+    fe_ready_en <= 1'b1;
+    wait_completed(10, 30000);
+    if (max_outstanding_writes != 4) begin
+      fail($sformatf("max outstanding completion writes %0d want 4", max_outstanding_writes));
+    end
+    if (writes_to[(CPL_BASE+40'(1*32))>>5] != 2) fail("entry 1 write count");
+    if (writes_to[(CPL_BASE+40'(4*32))>>5] != 5) fail("entry 4 write count");
+    if (cpl_halted) fail("halted after four errors");
+    mask = 13'((1 << cpl_size) - 1);
+    if (cpl_order.size() != 10) fail("completion count");
+    mem_latency = 20;
+    run_cycles  = 100;
+  endtask
+
+  // five failed writes halt the ring with the completion held; resume writes it
+  task automatic test_halt_resume();
+    int halt_irq;
+    $display("[%0d] halt and resume", cycle);
+    reset_dut(4, 4);
+    post(good(300, 0, 3, far_deadline()), ST_OK);
+    post(good(301, 0, 3, far_deadline()), ST_OK);
+    write_error[(CPL_BASE+40'(0*32))>>5] = 5;
+    subframe_ready(0, 3);
+    halt_irq = 0;
+    for (int t = 0; t < 3000 && !cpl_halted; t++) begin
+      @(posedge i_clk);
+      if (irq_cause[1]) halt_irq++;
+    end
+    repeat (300) @(posedge i_clk);
+    if (!cpl_halted) fail("ring not halted after five errors");
+    if (halt_irq != 1) fail("CPL_HALT cause");
+    if (cpl_prod != 0 || completed != 0) fail("completion written past a failed entry");
+    expect_retried[0] = 1'b1;
+    resume <= 1'b1;
+    @(posedge i_clk);
+    resume <= 1'b0;
+    wait_completed(2, 3000);
+    if (cpl_halted) fail("still halted after resume");
+    if (writes_to[(CPL_BASE+40'(0*32))>>5] != 6) fail("held entry write count");
+  endtask
+
+  // deadline passes while the job waits for its subframe
+  task automatic test_deadline();
+    int start;
+    int idx;
+    $display("[%0d] deadline", cycle);
+    reset_dut(4, 4);
+    start = cycle;
+    post(good(400, 1, 20, time_value + 32'd600), ST_LATE);
+    post(good(401, 1, 21, far_deadline()), ST_OK);
+    wait_completed(1, 3000);
+    idx = cpl_order[0];
+    if (expect_by_index[idx].cpl_cycle - start < 600) fail("LATE before the deadline");
+    if (expect_by_index[idx].cpl_cycle - start > 600 + 64 + 200) fail("LATE too long after");
+    if (rel_invalidate[400] != 1) fail("late job's process not invalidated");
+    // deadline across the counter wrap: time near 2^32 is handled by the modular compare
+    post(good(402, 1, 22, 32'h8000_0000 + time_value), ST_OK);
+    subframe_ready(1, 21);
+    subframe_ready(1, 22);
+    wait_completed(3, 5000);
+    if (rel_invalidate[401] != 0) fail("finished job's process invalidated");
+  endtask
+
+  // a subframe 2 to 511 behind the carrier's newest is LATE at once; newer ones wait
+  task automatic test_old_subframe();
+    $display("[%0d] old subframe", cycle);
+    reset_dut(4, 4);
+    newest_sf[2] <= 10'd100;
+    newest_sf_valid[2] <= 1'b1;
+    // subframe 98 is still in the ready table, but two behind the newest: never dispatched
+    subframe_ready(2, 98);
+    post(good(500, 2, 98, far_deadline()), ST_LATE);
+    post(good(501, 2, 99, far_deadline()), ST_OK);
+    post(good(502, 2, 101, far_deadline()), ST_OK);
+    post(good(503, 2, 100 - 511 + 1024, far_deadline()), ST_LATE);
+    post(good(504, 2, 100 - 512 + 1024, far_deadline()), ST_OK);
+    wait_completed(2, 3000);
+    repeat (500) @(posedge i_clk);
+    if (completed != 2) fail("a waiting job ended early");
+    subframe_ready(2, 99);
+    subframe_ready(2, 101);
+    subframe_ready(2, 100 - 512 + 1024);
+    wait_completed(5, 5000);
+    foreach (fe_proc_order[i]) if (fe_proc_order[i] == 500) fail("stale job dispatched");
+    // a waiting job falls two behind when the carrier moves on
+    post(good(505, 2, 103, far_deadline()), ST_LATE);
+    repeat (300) @(posedge i_clk);
+    if (completed != 5) fail("job ahead of the newest subframe ended early");
+    newest_sf[2] <= 10'd105;
+    wait_completed(6, 200);
+    newest_sf_valid[2] <= 1'b0;
+  endtask
+
+  // abort kills every job of the carrier, waiting or running; others finish normally
+  task automatic test_abort();
+    int abort_cycle;
+    $display("[%0d] carrier abort", cycle);
+    reset_dut(5, 5);
+    run_cycles = 3000;
+    for (int j = 0; j < 4; j++) post(good(600 + j, 2, 30, far_deadline()), ST_ABORTED);
+    for (int j = 0; j < 3; j++) post(good(610 + j, 2, 31, far_deadline()), ST_ABORTED);
+    for (int j = 0; j < 3; j++) post(good(620 + j, 1, 30, far_deadline()), ST_OK);
+    subframe_ready(2, 30);
+    subframe_ready(1, 30);
+    repeat (800) @(posedge i_clk);
+    abort_cycle = cycle;
+    car_abort[2] <= 1'b1;
+    @(posedge i_clk);
+    car_abort[2] <= 1'b0;
+    wait_completed(7, 4000);
+    foreach (expect_by_index[i]) begin
+      if (expect_by_index[i].status == ST_ABORTED
+          && expect_by_index[i].cpl_cycle - abort_cycle > 4000)
+        fail("abort completion too late");
+    end
+    for (int j = 0; j < 4; j++) if (rel_invalidate[600+j] != 1) fail("aborted not invalidated");
+    run_cycles = 100;
+    wait_completed(10, 20000);
+  endtask
+
+  // late report from the re store, decoder timeout and parity, ingress bad subframe
+  task automatic test_kill_sources();
+    $display("[%0d] kill sources", cycle);
+    reset_dut(4, 4);
+    run_cycles = 2000;
+    post(good(700, 0, 50, far_deadline()), ST_LATE);
+    post(good(701, 0, 50, far_deadline()), ST_DECODER_TIMEOUT);
+    post(good(702, 0, 50, far_deadline()), ST_PARITY_ERROR);
+    post(good(703, 0, 50, far_deadline()), ST_PARITY_ERROR);
+    post(good(704, 3, 51, far_deadline()), ST_FRONT_END_ERROR);
+    post(good(705, 3, 52, far_deadline()), ST_FRONT_END_ERROR);
+    subframe_ready(0, 50);
+    repeat (300) @(posedge i_clk);
+    late_valid <= 1'b1;
+    late_slot  <= 6'(fe_order[0]);
+    @(posedge i_clk);
+    late_valid <= 1'b0;
+    err_valid  <= 1'b1;
+    err_slot   <= 6'(fe_order[1]);
+    err_reason <= KILL_TIMEOUT;
+    @(posedge i_clk);
+    err_slot   <= 6'(fe_order[2]);
+    err_reason <= KILL_PARITY;
+    @(posedge i_clk);
+    err_valid <= 1'b0;
+    parity_err_valid <= 1'b1;
+    parity_err_slot <= 6'(fe_order[3]);
+    @(posedge i_clk);
+    parity_err_valid <= 1'b0;
+    sf_bad_valid <= 1'b1;
+    sf_bad_carrier <= 2'd3;
+    sf_bad_subframe <= 10'd51;
+    @(posedge i_clk);
+    sf_bad_valid <= 1'b0;
+    subframe_ready(3, 52, 1'b1);
+    wait_completed(6, 4000);
+    if (kills_seen != 6) fail($sformatf("kill pulses %0d want 6", kills_seen));
+    run_cycles = 100;
+  endtask
+
+  task automatic test_desc_error();
+    $display("[%0d] descriptor read error", cycle);
+    reset_dut(4, 4);
+    read_error[(DESC_BASE+40'(1*32))>>5] = 1;
+    post(good(800, 0, 60, far_deadline()), ST_OK);
+    post(good(801, 0, 60, far_deadline()), ST_DESC_ERROR);
+    post(good(802, 0, 60, far_deadline()), ST_OK);
+    subframe_ready(0, 60);
+    wait_completed(3, 5000);
+    if (acquires != 2) fail("acquire for a failed descriptor read");
+  endtask
+
+  // 64 waiting jobs aborted at once, each completion within 4,000 cycles on a 120-cycle memory
+  task automatic test_kill_64();
+    int abort_cycle;
+    int worst;
+    $display("[%0d] kill of 64 waiting jobs", cycle);
+    reset_dut(7, 7);
+    mem_latency = 120;
+    for (int j = 0; j < 64; j++) post(good(900 + j, 1, 70, far_deadline()), ST_ABORTED);
+    // one more descriptor waits for a slot
+    post(good(1000, 0, 71, far_deadline()), ST_OK);
+    for (int t = 0; t < 40000 && $countones(dut.occ_r) < 64; t++) @(posedge i_clk);
+    if ($countones(dut.occ_r) != 64) fail("64 slots not filled");
+    repeat (100) @(posedge i_clk);
+    if (acquires != 64) fail("a descriptor admitted without a free slot");
+    abort_cycle = cycle;
+    car_abort[1] <= 1'b1;
+    @(posedge i_clk);
+    car_abort[1] <= 1'b0;
+    wait_completed(64, 4000);
+    worst = 0;
+    foreach (expect_by_index[i]) begin
+      if (expect_by_index[i].status == ST_ABORTED && expect_by_index[i].done
+          && expect_by_index[i].cpl_cycle - abort_cycle > worst) begin
+        worst = expect_by_index[i].cpl_cycle - abort_cycle;
+      end
+    end
+    $display("  last aborted completion read by the host %0d cycles after the abort", worst);
+    if (worst > 4000) fail("abort completion later than 4,000 cycles");
+    subframe_ready(0, 71);
+    wait_completed(65, 5000);
+    mem_latency = 20;
+  endtask
+
+  // completion status and flags from the result, the acquire answer and the harq flags
+  task automatic test_results_and_flags();
+    cpl_flags_t f;
+    $display("[%0d] results and flags", cycle);
+    reset_dut(4, 4);
+    output_error_proc[1101] = 1'b1;
+    all_zero_proc[1102] = 1'b1;
+    fetch_error_proc[1103] = 1'b1;
+    write_error_proc[1103] = 1'b1;
+    post(good(1100, 0, 80, far_deadline()), ST_OK);
+    post(good(1101, 0, 80, far_deadline()), ST_OUTPUT_ERROR);
+    post(good(1102, 0, 80, far_deadline()), ST_CRC_FAIL);
+    post(good(1103, 0, 80, far_deadline()), ST_OK);
+    f = '0;
+    expect_flags[0] = f;
+    expect_flags[1] = f;
+    f.all_zero = 1'b1;
+    expect_flags[2] = f;
+    f = '0;
+    f.fetch_error = 1'b1;
+    f.write_error = 1'b1;
+    expect_flags[3] = f;
+    subframe_ready(0, 80);
+    wait_completed(4, 5000);
+    if (rel_invalidate[1100] != 0 || rel_invalidate[1101] != 1) fail("output error release");
+    // same process, same NDI and TB size: a retransmission
+    post(good(1100, 0, 81, far_deadline()), ST_OK);
+    f = '0;
+    f.mode_retx = 1'b1;
+    expect_flags[4] = f;
+    subframe_ready(0, 81);
+    wait_completed(5, 5000);
+  endtask
+
+  // reset with jobs in every state, then a clean start
+  task automatic test_reset_mid_traffic();
+    $display("[%0d] reset in mid-traffic", cycle);
+    reset_dut(3, 3);
+    mem_latency = 60;
+    run_cycles  = 400;
+    for (int j = 0; j < 8; j++) post(good(1200 + j, j % 2, 90, far_deadline()), ST_OK);
+    subframe_ready(0, 90);
+    repeat (300) @(posedge i_clk);
+    if (fe_order.size() == 0 || idle) fail("no traffic before the reset");
+    reset_dut(3, 3);
+    if (!idle || desc_cons != 0 || cpl_prod != 0 || cpl_halted) fail("state after reset");
+    // nothing is fetched while the ring is disabled
+    enable <= 1'b0;
+    post(good(1300, 2, 95, far_deadline()), ST_OK);
+    repeat (200) @(posedge i_clk);
+    if (desc_cons != 0) fail("descriptor fetched while disabled");
+    enable <= 1'b1;
+    post(good(1301, 2, 95, far_deadline()), ST_OK);
+    subframe_ready(2, 95);
+    wait_completed(2, 5000);
+    repeat (500) @(posedge i_clk);
+    if (completed != 2) fail("stale completion after reset");
+    mem_latency = 20;
+    run_cycles  = 100;
+  endtask
+
+  // a job killed as it enters the front end, with the unit's busy bit one cycle later
+  // than the other stand-ins
+  task automatic test_kill_at_dispatch();
+    int n;
+    $display("[%0d] kill at dispatch", cycle);
+    reset_dut(4, 4);
+    busy_delay = 1;
+    post(good(1400, 1, 100, far_deadline()), ST_LATE);
+    post(good(1401, 1, 100, far_deadline()), ST_OK);
+    n = fe_order.size();
+    subframe_ready(1, 100);
+    while (fe_order.size() == n) @(posedge i_clk);
+    late_valid <= 1'b1;
+    late_slot  <= 6'(fe_order[n]);
+    @(posedge i_clk);
+    late_valid <= 1'b0;
+    wait_completed(2, 5000);
+    busy_delay = 0;
+  endtask
+
+  // a ready subframe evicted by two newer ones is not dispatched any more
+  task automatic test_evicted_subframe();
+    $display("[%0d] evicted subframe", cycle);
+    reset_dut(4, 4);
+    fe_ready_en <= 1'b0;
+    post(good(1500, 0, 10, far_deadline()), ST_OK);
+    post(good(1501, 0, 10, time_value + 32'd3000), ST_LATE);
+    while ($countones(dut.occ_r) != 2) @(posedge i_clk);
+    subframe_ready(0, 10);
+    repeat (50) @(posedge i_clk);
+    subframe_ready(0, 11);
+    subframe_ready(0, 12);
+    repeat (50) @(posedge i_clk);
+    fe_ready_en <= 1'b1;
+    wait_completed(2, 6000);
+    if (fe_proc_order.size() != 1) begin
+      fail("job of an evicted subframe dispatched");
+      foreach (fe_proc_order[i]) $display("  dispatched %0d", fe_proc_order[i]);
+    end
+  endtask
+
+  // no completion is written while the ring is full
+  task automatic test_ring_full();
+    $display("[%0d] completion ring full", cycle);
+    reset_dut(2, 3);
+    consume_en <= 1'b0;
+    for (int j = 0; j < 6; j++) post(good(1600 + j, 3, 110, far_deadline()), ST_OK);
+    subframe_ready(3, 110);
+    repeat (3000) @(posedge i_clk);
+    if (cpl_prod != 13'd4) fail($sformatf("CPL_PROD %0d with a full ring of 4", cpl_prod));
+    for (int e = 0; e < 4; e++) begin
+      if (writes_to[(CPL_BASE+40'(e*32))>>5] != 1) fail("entry written twice while full");
+    end
+    consume_en <= 1'b1;
+    wait_completed(6, 3000);
+  endtask
+
+endmodule
