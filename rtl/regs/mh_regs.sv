@@ -80,123 +80,123 @@ module mh_regs
     input logic i_stat_cb,
 
     // tables
-    input  logic [K_IDX_W-1:0]             i_qpp_idx,
-    output qpp_t                           o_qpp,
-    output logic [ N_COLS-1:0][ COL_W-1:0] o_colperm,
-    output logic [   N_RV-1:0][ COL_W-1:0] o_rv_col,
-    output logic [N_SEEDS-1:0][SEED_W-1:0] o_seed,
-    output logic [ POLY_W-1:0]             o_crc_poly_a,
-    output logic [ POLY_W-1:0]             o_crc_poly_b
+    input  logic [K_IDX_W-1:0]               i_qpp_idx,
+    output qpp_t                             o_qpp,
+    output logic [ N_COLS-1:0][   COL_W-1:0] o_colperm,
+    output logic [   N_RV-1:0][RV_COL_W-1:0] o_rv_col,
+    output logic [N_SEEDS-1:0][  SEED_W-1:0] o_seed,
+    output logic [ POLY_W-1:0]               o_crc_poly_a,
+    output logic [ POLY_W-1:0]               o_crc_poly_b
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int CAR_REG_W = 3;
 
   // write channel
-  logic                                      wr_stage_r;
-  logic        [AXIL_ADDR_W-1:2]             wr_addr_r;
-  logic        [AXIL_DATA_W-1:0]             wr_data_r;
-  logic        [AXIL_DATA_W-1:0]             wr_mask_r;
-  logic                                      bvalid_r;
-  logic                                      wr_take;
+  logic                                        wr_stage_r;
+  logic        [AXIL_ADDR_W-1:2]               wr_addr_r;
+  logic        [AXIL_DATA_W-1:0]               wr_data_r;
+  logic        [AXIL_DATA_W-1:0]               wr_mask_r;
+  logic                                        bvalid_r;
+  logic                                        wr_take;
 
   // read channel
-  logic                                      rd_stage_r;
-  logic        [AXIL_ADDR_W-1:2]             rd_addr_r;
-  logic        [AXIL_DATA_W-1:0]             rdata_r;
-  logic                                      rvalid_r;
-  logic        [AXIL_DATA_W-1:0]             rd_word;
-  logic                                      rd_take;
+  logic                                        rd_stage_r;
+  logic        [AXIL_ADDR_W-1:2]               rd_addr_r;
+  logic        [AXIL_DATA_W-1:0]               rdata_r;
+  logic                                        rvalid_r;
+  logic        [AXIL_DATA_W-1:0]               rd_word;
+  logic                                        rd_take;
 
   // registers
-  logic                                      enable_r;
-  logic                                      resume_r;
-  logic        [      N_IRQ-1:0]             irq_status_r;
-  logic        [      N_IRQ-1:0]             irq_enable_r;
-  logic                                      irq_r;
-  logic        [     TIME_W-1:0]             time_r;
-  logic        [           31:5]             desc_base_lo_r;
-  logic        [            7:0]             desc_base_hi_r;
-  logic        [RING_SIZE_W-1:0]             desc_size_r;
-  logic        [ RING_IDX_W-1:0]             desc_prod_r;
-  logic        [           31:5]             cpl_base_lo_r;
-  logic        [            7:0]             cpl_base_hi_r;
-  logic        [RING_SIZE_W-1:0]             cpl_size_r;
-  logic        [ RING_IDX_W-1:0]             cpl_cons_r;
-  logic        [           31:9]             harq_base_lo_r;
-  logic        [            7:0]             harq_base_hi_r;
-  logic        [           23:9]             harq_stride_r;
-  logic        [           31:9]             harq_size_r;
-  logic                                      cmd_valid_r;
-  logic        [     PROC_W-1:0]             cmd_proc_r;
-  proc_cmd_e                                 cmd_op_r;
-  logic                                      proc_busy_r;
-  proc_entry_t                               proc_entry_r;
-  logic        [            3:0]             iter_cap_r;
-  logic        [            3:0]             ext_scale_r;
-  logic                                      early_stop_r;
-  logic        [           19:0]             watchdog_r;
-  logic        [            1:0]             parity_mem_r;
-  logic                                      parity_arm_r;
-  logic        [     POLY_W-1:0]             poly_a_r;
-  logic        [     POLY_W-1:0]             poly_b_r;
-  logic        [           31:0]             stat_jobs_r;
-  logic        [           31:0]             stat_crc_fail_r;
-  logic        [           31:0]             stat_killed_r;
-  logic        [           31:0]             stat_cb_r;
+  logic                                        enable_r;
+  logic                                        resume_r;
+  logic        [      N_IRQ-1:0]               irq_status_r;
+  logic        [      N_IRQ-1:0]               irq_enable_r;
+  logic                                        irq_r;
+  logic        [     TIME_W-1:0]               time_r;
+  logic        [           31:5]               desc_base_lo_r;
+  logic        [            7:0]               desc_base_hi_r;
+  logic        [RING_SIZE_W-1:0]               desc_size_r;
+  logic        [ RING_IDX_W-1:0]               desc_prod_r;
+  logic        [           31:5]               cpl_base_lo_r;
+  logic        [            7:0]               cpl_base_hi_r;
+  logic        [RING_SIZE_W-1:0]               cpl_size_r;
+  logic        [ RING_IDX_W-1:0]               cpl_cons_r;
+  logic        [           31:9]               harq_base_lo_r;
+  logic        [            7:0]               harq_base_hi_r;
+  logic        [           23:9]               harq_stride_r;
+  logic        [           31:9]               harq_size_r;
+  logic                                        cmd_valid_r;
+  logic        [     PROC_W-1:0]               cmd_proc_r;
+  proc_cmd_e                                   cmd_op_r;
+  logic                                        proc_busy_r;
+  proc_entry_t                                 proc_entry_r;
+  logic        [            3:0]               iter_cap_r;
+  logic        [            3:0]               ext_scale_r;
+  logic                                        early_stop_r;
+  logic        [           19:0]               watchdog_r;
+  logic        [            1:0]               parity_mem_r;
+  logic                                        parity_arm_r;
+  logic        [     POLY_W-1:0]               poly_a_r;
+  logic        [     POLY_W-1:0]               poly_b_r;
+  logic        [           31:0]               stat_jobs_r;
+  logic        [           31:0]               stat_crc_fail_r;
+  logic        [           31:0]               stat_killed_r;
+  logic        [           31:0]               stat_cb_r;
 
-  logic        [ N_CARRIERS-1:0]             car_enable_r;
-  logic        [ N_CARRIERS-1:0]             car_abort_r;
-  logic        [ N_CARRIERS-1:0][       8:0] car_cp_long_r;
-  logic        [ N_CARRIERS-1:0][       8:0] car_cp_short_r;
-  logic        [ N_CARRIERS-1:0][      10:0] car_toff_r;
-  logic        [ N_CARRIERS-1:0][      31:0] car_nco_r;
-  logic        [ N_CARRIERS-1:0][      15:0] car_gap_r;
-  logic        [ N_CARRIERS-1:0][       1:0] car_status_r;
+  logic        [ N_CARRIERS-1:0]               car_enable_r;
+  logic        [ N_CARRIERS-1:0]               car_abort_r;
+  logic        [ N_CARRIERS-1:0][         8:0] car_cp_long_r;
+  logic        [ N_CARRIERS-1:0][         8:0] car_cp_short_r;
+  logic        [ N_CARRIERS-1:0][        10:0] car_toff_r;
+  logic        [ N_CARRIERS-1:0][        31:0] car_nco_r;
+  logic        [ N_CARRIERS-1:0][        15:0] car_gap_r;
+  logic        [ N_CARRIERS-1:0][         1:0] car_status_r;
 
   // tables, not reset
-  logic        [       N_RV-1:0][ COL_W-1:0] rv_col_r;
-  logic        [     N_COLS-1:0][ COL_W-1:0] colperm_r;
-  logic        [    N_SEEDS-1:0][SEED_W-1:0] seed_r;
-  logic        [        K_W-1:0]             qpp_f1_r           [N_K_SIZES];
-  logic        [        K_W-1:0]             qpp_f2_r           [N_K_SIZES];
+  logic        [       N_RV-1:0][RV_COL_W-1:0] rv_col_r;
+  logic        [     N_COLS-1:0][   COL_W-1:0] colperm_r;
+  logic        [    N_SEEDS-1:0][  SEED_W-1:0] seed_r;
+  logic        [        K_W-1:0]               qpp_f1_r           [N_K_SIZES];
+  logic        [        K_W-1:0]               qpp_f2_r           [N_K_SIZES];
 
   // write decode
-  logic        [AXIL_DATA_W-1:0]             wdata;
-  logic        [AXIL_DATA_W-1:0]             wmask;
-  logic                                      w_ctrl;
-  logic                                      w_irq_status;
-  logic                                      w_irq_enable;
-  logic                                      w_desc_base_lo;
-  logic                                      w_desc_base_hi;
-  logic                                      w_desc_size;
-  logic                                      w_desc_prod;
-  logic                                      w_cpl_base_lo;
-  logic                                      w_cpl_base_hi;
-  logic                                      w_cpl_size;
-  logic                                      w_cpl_cons;
-  logic                                      w_harq_base_lo;
-  logic                                      w_harq_base_hi;
-  logic                                      w_harq_stride;
-  logic                                      w_harq_size;
-  logic                                      w_proc_cmd;
-  logic                                      w_dec_ctrl;
-  logic                                      w_dec_watchdog;
-  logic                                      w_parity_inject;
-  logic                                      w_poly_a;
-  logic                                      w_poly_b;
-  logic                                      w_car;
-  logic                                      w_rv_col;
-  logic                                      w_colperm;
-  logic                                      w_seed;
-  logic                                      w_qpp;
-  logic        [      CAR_W-1:0]             w_car_idx;
-  logic        [  CAR_REG_W-1:0]             w_car_reg;
-  logic        [            3:0]             iter_cap_wr;
-  logic        [      N_IRQ-1:0]             irq_set;
+  logic        [AXIL_DATA_W-1:0]               wdata;
+  logic        [AXIL_DATA_W-1:0]               wmask;
+  logic                                        w_ctrl;
+  logic                                        w_irq_status;
+  logic                                        w_irq_enable;
+  logic                                        w_desc_base_lo;
+  logic                                        w_desc_base_hi;
+  logic                                        w_desc_size;
+  logic                                        w_desc_prod;
+  logic                                        w_cpl_base_lo;
+  logic                                        w_cpl_base_hi;
+  logic                                        w_cpl_size;
+  logic                                        w_cpl_cons;
+  logic                                        w_harq_base_lo;
+  logic                                        w_harq_base_hi;
+  logic                                        w_harq_stride;
+  logic                                        w_harq_size;
+  logic                                        w_proc_cmd;
+  logic                                        w_dec_ctrl;
+  logic                                        w_dec_watchdog;
+  logic                                        w_parity_inject;
+  logic                                        w_poly_a;
+  logic                                        w_poly_b;
+  logic                                        w_car;
+  logic                                        w_rv_col;
+  logic                                        w_colperm;
+  logic                                        w_seed;
+  logic                                        w_qpp;
+  logic        [      CAR_W-1:0]               w_car_idx;
+  logic        [  CAR_REG_W-1:0]               w_car_reg;
+  logic        [            3:0]               iter_cap_wr;
+  logic        [      N_IRQ-1:0]               irq_set;
 
   // the byte offset inside a word is ignored
-  logic                                      unused_byte_offset;
+  logic                                        unused_byte_offset;
   assign unused_byte_offset = ^{i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
   function automatic logic [AXIL_DATA_W-1:0] merge(input logic [AXIL_DATA_W-1:0] old,
@@ -457,7 +457,7 @@ module mh_regs
   // tables
   always_ff @(posedge i_clk) begin
     if (w_rv_col)
-      rv_col_r[wr_addr_r[3:2]] <= COL_W'(merge(32'(rv_col_r[wr_addr_r[3:2]]), wdata, wmask));
+      rv_col_r[wr_addr_r[3:2]] <= RV_COL_W'(merge(32'(rv_col_r[wr_addr_r[3:2]]), wdata, wmask));
     if (w_colperm) begin
       colperm_r[wr_addr_r[6:2]] <= COL_W'(merge(32'(colperm_r[wr_addr_r[6:2]]), wdata, wmask));
     end
@@ -551,7 +551,7 @@ module mh_regs
             default: ;
           endcase
         end else if (rd_addr_r[AXIL_ADDR_W-1:4] == 12'h021) begin
-          rd_word[COL_W-1:0] = rv_col_r[rd_addr_r[3:2]];
+          rd_word[RV_COL_W-1:0] = rv_col_r[rd_addr_r[3:2]];
         end else if (rd_addr_r[AXIL_ADDR_W-1:7] == 9'd5) begin
           rd_word[COL_W-1:0] = colperm_r[rd_addr_r[6:2]];
         end else if (rd_addr_r[AXIL_ADDR_W-1:6] == 10'd12) begin

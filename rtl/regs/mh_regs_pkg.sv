@@ -9,6 +9,7 @@ package mh_regs_pkg;
   localparam int N_RV = 4;
   localparam int N_COLS = 32;
   localparam int COL_W = 5;
+  localparam int RV_COL_W = 7;
   localparam int SEED_W = 31;
   localparam int POLY_W = 24;
 

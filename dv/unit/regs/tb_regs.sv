@@ -69,7 +69,7 @@ module tb_regs;
   logic [7:0] qpp_idx;
   qpp_t qpp;
   logic [31:0][4:0] colperm;
-  logic [3:0][4:0] rv_col;
+  logic [3:0][6:0] rv_col;
   logic [15:0][30:0] seed;
   logic [23:0] poly_a;
   logic [23:0] poly_b;
@@ -310,7 +310,7 @@ module tb_regs;
 
   logic [31:0] value;
   logic [31:0] value2;
-  logic [4:0] rv_model[4];
+  logic [6:0] rv_model[4];
   logic [4:0] colperm_model[32];
   logic [30:0] seed_model[16];
   logic [12:0] f1_model[188];
@@ -589,8 +589,8 @@ module tb_regs;
 
     // tables
     for (int v = 0; v < 4; v++) begin
-      rv_model[v] = 5'($urandom);
-      axil_write(16'h0210 + 16'(4 * v), $urandom & 32'hFFFF_FFE0 | 32'(rv_model[v]));
+      rv_model[v] = 7'($urandom);
+      axil_write(16'h0210 + 16'(4 * v), $urandom & 32'hFFFF_FF80 | 32'(rv_model[v]));
     end
     for (int i = 0; i < 32; i++) begin
       colperm_model[i] = 5'($urandom);
