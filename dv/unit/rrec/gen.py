@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Rate recovery vectors for tb_rrec.
+
+The forward bit selection is modelled from the rate matching rule of the air
+format: three streams of K+4 positions, sub-block interleaving with the column
+permutation, ND leading nulls, d2 offset by one position, a circular buffer of
+Kw = 96R with the systematic part first and v1/v2 interlaced, start k0 = R*RV_COL[rv]
+and nulls skipped. Every transmitted instance gets its own soft value, and the
+expected staged sum of a position is the exact sum over its instances.
+"""
+import random
+import sys
+from pathlib import Path
+
+rng = random.Random(11)
+COLPERM = list(range(32))
+rng.shuffle(COLPERM)
+# keep a non-null column right after the column holding 31, so that the d2 null at the
+# end of that column is followed by a position that must not be skipped
+_i31 = COLPERM.index(31) % 31
+COLPERM[COLPERM.index(31)], COLPERM[_i31] = COLPERM[_i31], 31
+_i30 = COLPERM.index(30)
+COLPERM[_i30], COLPERM[_i31 + 1] = COLPERM[_i31 + 1], 30
+assert sorted(COLPERM) == list(range(32)) and COLPERM[COLPERM.index(31) + 1] == 30
+RV_COL = [0, 9, 19, 31]
+
+
+def circular_buffer(k):
+    rows = -(-(k + 4) // 32)
+    nd = 32 * rows - (k + 4)
+    kpi = 32 * rows
+
+    def y(stream, i):
+        return None if i < nd else (stream, i - nd)
+
+    v = [[None] * kpi for _ in range(3)]
+    for kk in range(kpi):
+        col, row = divmod(kk, rows)
+        v[0][kk] = y(0, 32 * row + COLPERM[col])
+        v[1][kk] = y(1, 32 * row + COLPERM[col])
+        v[2][kk] = y(2, (COLPERM[col] + 32 * row + 1) % kpi)
+    w = v[0] + [x for kk in range(kpi) for x in (v[1][kk], v[2][kk])]
+    return rows, w
+
+
+def select(k, rv, e):
+    rows, w = circular_buffer(k)
+    kw = len(w)
+    k0 = rows * RV_COL[rv]
+    out = []
+    j = 0
+    while len(out) < e:
+        x = w[(k0 + j) % kw]
+        if x is not None:
+            out.append(x)
+        j += 1
+    return out
+
+
+def llr_value(mode):
+    if mode == "sat":
+        return rng.choice([-31, 31])
+    return rng.randint(-31, 31)
+
+
+class Job:
+    def __init__(self, slot, qm, rv, k_plus, k_minus=0, c=1, c_minus=0, e_list=None,
+                 mode="rand", kill_at=-1, inject=0, stall=0):
+        self.slot, self.qm, self.rv = slot, qm, rv
+        self.k_plus, self.k_minus, self.c, self.c_minus = k_plus, k_minus, c, c_minus
+        self.e_list = e_list
+        self.mode, self.kill_at, self.inject, self.stall = mode, kill_at, inject, stall
+        e_small = min(e_list)
+        e_large = max(e_list)
+        n_small = sum(1 for e in e_list if e == e_small) if e_small != e_large else c
+        assert all(e == e_small for e in e_list[:n_small])
+        assert all(e == e_large for e in e_list[n_small:])
+        self.e_small, self.e_large, self.n_small = e_small, e_large, n_small
+
+
+def idx_of_k(k):
+    if k <= 512:
+        return (k - 40) // 8
+    if k <= 1024:
+        return 60 + (k - 528) // 16
+    if k <= 2048:
+        return 92 + (k - 1056) // 32
+    return 124 + (k - 2112) // 64
+
+
+def main():
+    out = Path(sys.argv[1])
+    jobs = []
+    slot = 1
+    # every rv for K = 40, 1,056 and 6,080, with the E of a mid and a low code rate
+    for k in (40, 1056, 6080):
+        for rv in range(4):
+            for qm, e in ((2, 3 * (k + 4) // 2 // 2 * 2), (4, 4 * (((k + 4) * 3 + 200) // 4))):
+                jobs.append(Job(slot % 60 + 1, qm, rv, k, e_list=[e], stall=rv % 2))
+                slot += 1
+    # small ND (K = 56 and 120 have four nulls per stream)
+    for k in (56, 120):
+        for rv in range(4):
+            jobs.append(Job(20 + rv, 2, rv, k, e_list=[2 * (3 * (k + 4) + 7)], stall=1))
+    # longer than the circular buffer, with saturated values up to the repetition limit
+    jobs.append(Job(61, 2, 1, 40, e_list=[96 * 44], mode="sat"))
+    jobs.append(Job(62, 8, 3, 1056, e_list=[8 * ((3 * 1060 * 5) // 8)]))
+    # back to back through both slots: large, small, large retransmission, and a mixed job
+    jobs.append(Job(3, 6, 0, 6144, e_list=[6 * 1500]))
+    jobs.append(Job(4, 2, 1, 40, e_list=[200]))
+    jobs.append(Job(5, 4, 2, 6144, e_list=[4 * 5000]))
+    jobs.append(Job(6, 2, 3, 6144, k_minus=6080, c=4, c_minus=2, e_list=[4000, 4000, 4002, 4002]))
+    jobs.append(Job(7, 6, 2, 48, k_minus=40, c=3, c_minus=1, e_list=[600, 600, 606]))
+    # killed while accumulating, then a job that must not see its sums
+    jobs.append(Job(40, 2, 0, 6144, e_list=[12000], kill_at=7000))
+    jobs.append(Job(8, 2, 0, 6144, e_list=[3000]))
+    # killed while its first block drains and its second accumulates (kill_at -2)
+    jobs.append(Job(42, 4, 2, 1056, c=2, e_list=[3000, 3000], kill_at=-2, stall=1))
+    jobs.append(Job(10, 4, 3, 1056, c=2, e_list=[3000, 3000]))
+    # parity flipped on the first write of a job; the testbench kills it on the error
+    jobs.append(Job(41, 2, 1, 1056, e_list=[4000], inject=1))
+    jobs.append(Job(9, 2, 1, 1056, e_list=[4000], stall=1))
+
+    with open(out / "rrec_jobs.txt", "w") as fj, open(out / "rrec_llr.txt", "w") as fl, \
+            open(out / "rrec_expect.txt", "w") as fe:
+        nblocks = 0
+        for job in jobs:
+            total = sum(job.e_list)
+            assert total % job.qm == 0
+            fj.write(" ".join(str(v) for v in (
+                job.slot, job.qm, job.rv, job.c, job.c_minus, job.k_plus, job.k_minus,
+                idx_of_k(job.k_plus), idx_of_k(job.k_minus) if job.k_minus else 0,
+                job.e_small, job.e_large, job.n_small, total, job.kill_at, job.inject,
+                job.stall)) + "\n")
+            for r in range(job.c):
+                k = job.k_minus if r < job.c_minus else job.k_plus
+                e = job.e_list[r]
+                assert e <= 96 * (k + 4)
+                sums = [[0] * (k + 4) for _ in range(3)]
+                for stream, t in select(k, job.rv, e):
+                    v = llr_value(job.mode)
+                    sums[stream][t] += v
+                    fl.write(f"{v & 63}\n")
+                if job.kill_at == -1 and not job.inject:
+                    nblocks += 1
+                    fe.write(f"B {job.slot} {r} {k} {int(r == job.c - 1)}\n")
+                    for t in range(k + 4):
+                        fe.write(f"{sums[0][t]} {sums[1][t]} {sums[2][t]}\n")
+    with open(out / "rrec_tables.txt", "w") as ft:
+        ft.write(" ".join(str(v) for v in COLPERM + RV_COL) + "\n")
+    print(f"gen.py: {len(jobs)} jobs, {nblocks} checked code blocks")
+
+
+if __name__ == "__main__":
+    main()

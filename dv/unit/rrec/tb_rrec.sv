@@ -1,0 +1,396 @@
+module tb_rrec;
+  import mh_pkg::*;
+
+  localparam int WATCHDOG = 3_000_000;
+  localparam int MAX_JOBS = 64;
+  localparam int MAX_LLR = 400_000;
+  localparam int RERUN_SLOT = 10;
+  localparam int RERUN_BEAT = 50;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  logic be_job_valid;
+  logic be_job_ready;
+  be_job_t be_job;
+  logic llr_valid;
+  logic llr_ready;
+  llr_grp_t llr;
+  logic [31:0][4:0] colperm;
+  logic [3:0][4:0] rv_col;
+  logic stg_valid;
+  logic stg_ready;
+  cb_hdr_t stg_hdr;
+  stage_beat_t stg;
+  logic init_done;
+  logic seg_ready;
+  logic seg_rsp_valid;
+  logic seg_legal;
+  seg_t seg_rsp;
+  logic parity_inject;
+  logic parity_err_valid;
+  logic [SLOT_W-1:0] parity_err_slot;
+  logic kill_valid;
+  logic [SLOT_W-1:0] kill_slot;
+  logic [N_JOB_SLOTS-1:0] busy;
+  logic conflict;
+  logic stg_rerun = 1'b0;
+  bit rerun_done = 0;
+  bit rerun_pending = 0;
+
+  mh_rrec u_dut (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_be_job_valid    (be_job_valid),
+      .o_be_job_ready    (be_job_ready),
+      .i_be_job          (be_job),
+      .i_llr_valid       (llr_valid),
+      .o_llr_ready       (llr_ready),
+      .i_llr             (llr),
+      .i_colperm         (colperm),
+      .i_rv_col          (rv_col),
+      .o_stg_valid       (stg_valid),
+      .i_stg_ready       (stg_ready),
+      .o_stg_hdr         (stg_hdr),
+      .o_stg             (stg),
+      .i_stg_rerun       (stg_rerun),
+      .o_init_done       (init_done),
+      .i_seg_valid       (1'b0),
+      .o_seg_ready       (seg_ready),
+      .i_seg_tb_size     ('0),
+      .i_seg_modulation  (MOD_QPSK),
+      .i_seg_num_rb      ('0),
+      .o_seg_rsp_valid   (seg_rsp_valid),
+      .o_seg_legal       (seg_legal),
+      .o_seg             (seg_rsp),
+      .i_parity_inject   (parity_inject),
+      .o_parity_err_valid(parity_err_valid),
+      .o_parity_err_slot (parity_err_slot),
+      .i_kill_valid      (kill_valid),
+      .i_kill_slot       (kill_slot),
+      .o_busy            (busy),
+      .o_conflict        (conflict)
+  );
+
+  always #1 i_clk = ~i_clk;
+
+  // job list
+  int n_jobs = 0;
+  int job_slot[MAX_JOBS];
+  int job_qm[MAX_JOBS];
+  int job_rv[MAX_JOBS];
+  int job_c[MAX_JOBS];
+  int job_c_minus[MAX_JOBS];
+  int job_k_plus[MAX_JOBS];
+  int job_k_minus[MAX_JOBS];
+  int job_kpi[MAX_JOBS];
+  int job_kmi[MAX_JOBS];
+  int job_e_small[MAX_JOBS];
+  int job_e_large[MAX_JOBS];
+  int job_n_small[MAX_JOBS];
+  int job_total[MAX_JOBS];
+  int job_kill_at[MAX_JOBS];
+  int job_inject[MAX_JOBS];
+  int job_stall[MAX_JOBS];
+  logic [5:0] llr_mem[MAX_LLR];
+  int n_llr = 0;
+  int job_stalls[MAX_JOBS];
+  int cur_job = 0;
+
+  // expected blocks
+  int exp_fd;
+  int n_blocks_seen = 0;
+  int n_beats = 0;
+  int n_errors = 0;
+  int n_conflicts = 0;
+  int n_parity = 0;
+  int cycle = 0;
+  bit killed_slot[N_JOB_SLOTS];
+  bit stall_mode = 0;
+  bit done = 0;
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at cycle %0d, blocks %0d, beats %0d, errors %0d", cycle,
+               n_blocks_seen, n_beats, n_errors);
+      $finish;
+    end
+    if (i_rst_n && conflict) begin
+      n_conflicts++;
+      job_stalls[cur_job]++;
+    end
+  end
+
+  task automatic error(input string msg);
+    n_errors++;
+    if (n_errors < 20) $display("error at cycle %0d: %s", cycle, msg);
+  endtask
+
+  // parity errors are answered with a kill, as the controller would
+  logic kill_req;
+  logic [SLOT_W-1:0] kill_req_slot;
+  always @(posedge i_clk) begin
+    if (i_rst_n && parity_err_valid) begin
+      n_parity++;
+      if (job_inject_slot(int'(parity_err_slot)) == 0)
+        error($sformatf("parity error on slot %0d", parity_err_slot));
+    end
+  end
+
+  function automatic int job_inject_slot(input int slot);
+    for (int j = 0; j < n_jobs; j++) if (job_slot[j] == slot && job_inject[j] != 0) return 1;
+    return 0;
+  endfunction
+
+  always_comb begin
+    kill_valid = kill_req || parity_err_valid;
+    kill_slot  = parity_err_valid ? parity_err_slot : kill_req_slot;
+  end
+
+  // output ready with optional back-pressure
+  always @(posedge i_clk) stg_ready <= stall_mode ? ($urandom_range(0, 2) != 0) : 1'b1;
+
+  // monitor
+  int beat_in_block = 0;
+  int cur_k = 0;
+  int exp_d[3][6148];
+  cb_hdr_t first_hdr;
+  logic [3:0][2:0][STAGE_W-1:0] stg_sums;
+  assign stg_sums = stg[$bits(stage_beat_t)-1:1];
+  always @(posedge i_clk) begin
+    if (i_rst_n && stg_valid && stg_ready && !killed_slot[stg_hdr.slot]) begin
+      if (beat_in_block == 0 && !rerun_pending) begin
+        string tag;
+        int slot, cb, k, last_cb, d0, d1, d2;
+        if ($fscanf(exp_fd, "%s %d %d %d %d\n", tag, slot, cb, k, last_cb) != 5) begin
+          error("beat beyond the expected blocks");
+        end else begin
+          if (stg_hdr.slot != SLOT_W'(slot) || stg_hdr.cb != C_W'(cb) || stg_hdr.k != K_W'(k) ||
+              stg_hdr.last_cb != last_cb[0])
+            error($sformatf(
+                  "header slot %0d cb %0d k %0d, expected %0d %0d %0d",
+                  stg_hdr.slot,
+                  stg_hdr.cb,
+                  stg_hdr.k,
+                  slot,
+                  cb,
+                  k
+                  ));
+          for (int t = 0; t < k + 4; t++) begin
+            void'($fscanf(exp_fd, "%d %d %d\n", d0, d1, d2));
+            exp_d[0][t] = d0;
+            exp_d[1][t] = d1;
+            exp_d[2][t] = d2;
+          end
+          cur_k = k;
+          first_hdr = stg_hdr;
+        end
+      end
+      if (stg_hdr != first_hdr) error("header changed inside a block");
+      for (int s = 0; s < 4; s++) begin
+        for (int p = 0; p < 3; p++) begin
+          if (int'($signed(stg_sums[s][p])) != exp_d[p][4*beat_in_block+s])
+            error($sformatf(
+                  "block %0d step %0d stream %0d: got %0d expected %0d",
+                  n_blocks_seen,
+                  4 * beat_in_block + s,
+                  p,
+                  int'($signed(
+                      stg_sums[s][p]
+                  )),
+                  exp_d[p][4*beat_in_block+s]
+                  ));
+        end
+      end
+      n_beats++;
+      if (stg.last != (4 * (beat_in_block + 1) == cur_k + 4)) error("last flag misplaced");
+      if (stg.last) begin
+        beat_in_block = 0;
+        n_blocks_seen++;
+      end else begin
+        beat_in_block++;
+      end
+    end
+    // the consumer asks for the block again part way through
+    if (i_rst_n && stg_rerun) begin
+      beat_in_block = 0;
+      rerun_pending = 1;
+      rerun_done = 1;
+    end else if (i_rst_n && stg_valid && stg_ready) begin
+      rerun_pending = 0;
+    end
+    stg_rerun <= !rerun_done && !stg_rerun && stg_valid && stg_ready &&
+        stg_hdr.slot == SLOT_W'(RERUN_SLOT) && beat_in_block == RERUN_BEAT;
+  end
+
+  initial begin
+    int fd, n, v;
+    int cols[36];
+    fd = $fopen("rrec_tables.txt", "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: rrec_tables.txt missing");
+      $finish;
+    end
+    for (int i = 0; i < 36; i++) void'($fscanf(fd, "%d", cols[i]));
+    $fclose(fd);
+    for (int i = 0; i < 32; i++) colperm[i] = 5'(cols[i]);
+    for (int i = 0; i < 4; i++) rv_col[i] = 5'(cols[32+i]);
+    fd = $fopen("rrec_jobs.txt", "r");
+    while ($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        job_slot[n_jobs],
+        job_qm[n_jobs],
+        job_rv[n_jobs],
+        job_c[n_jobs],
+        job_c_minus[n_jobs],
+        job_k_plus[n_jobs],
+        job_k_minus[n_jobs],
+        job_kpi[n_jobs],
+        job_kmi[n_jobs],
+        job_e_small[n_jobs],
+        job_e_large[n_jobs],
+        job_n_small[n_jobs],
+        job_total[n_jobs],
+        job_kill_at[n_jobs],
+        job_inject[n_jobs],
+        job_stall[n_jobs]
+    ) == 16)
+    n_jobs++;
+    $fclose(fd);
+    fd = $fopen("rrec_llr.txt", "r");
+    while ($fscanf(
+        fd, "%d\n", v
+    ) == 1) begin
+      llr_mem[n_llr] = 6'(v);
+      n_llr++;
+    end
+    $fclose(fd);
+    exp_fd = $fopen("rrec_expect.txt", "r");
+    if (n_jobs == 0 || n_llr == 0 || exp_fd == 0) begin
+      $display("TEST FAILED: vector files missing");
+      $finish;
+    end
+  end
+
+  // drivers
+  initial begin
+    int pos;
+    int expected_blocks;
+    int n;
+    llr_grp_t g;
+    be_job_t job;
+    be_job_valid = 1'b0;
+    be_job = '0;
+    llr_valid = 1'b0;
+    llr = '0;
+    parity_inject = 1'b0;
+    kill_req = 1'b0;
+    kill_req_slot = '0;
+    repeat (5) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+    if (init_done) error("init_done before the clearing sweep");
+    while (!init_done) @(posedge i_clk);
+    $display("init done at cycle %0d", cycle);
+    pos = 0;
+    expected_blocks = 0;
+    for (int j = 0; j < n_jobs; j++) begin
+      cur_job = j;
+      job = '0;
+      job.slot = SLOT_W'(job_slot[j]);
+      job.modulation = mod_e'((job_qm[j] - 2) / 2);
+      job.rv = 2'(job_rv[j]);
+      job.harq_proc = PROC_W'(j);
+      job.tb_size = TB_W'(j * 8);
+      job.seg.c = C_W'(job_c[j]);
+      job.seg.c_minus = C_W'(job_c_minus[j]);
+      job.seg.k_plus = K_W'(job_k_plus[j]);
+      job.seg.k_minus = K_W'(job_k_minus[j]);
+      job.seg.k_plus_idx = K_IDX_W'(job_kpi[j]);
+      job.seg.k_minus_idx = K_IDX_W'(job_kmi[j]);
+      job.seg.e_small = G_W'(job_e_small[j]);
+      job.seg.e_large = G_W'(job_e_large[j]);
+      job.seg.n_small = C_W'(job_n_small[j]);
+      killed_slot[job_slot[j]] = 1'b0;
+      if (job_kill_at[j] == -1 && job_inject[j] == 0) expected_blocks += job_c[j];
+      if (job_kill_at[j] == -2) killed_slot[job_slot[j]] = 1'b1;
+      if (job_inject[j] != 0) begin
+        // wait for the previous jobs to leave, so the flipped write belongs to this job
+        while (busy != '0) @(posedge i_clk);
+        parity_inject <= 1'b1;
+        @(posedge i_clk);
+        parity_inject <= 1'b0;
+        killed_slot[job_slot[j]] = 1'b1;
+      end
+      stall_mode = job_stall[j] != 0;
+      be_job_valid <= 1'b1;
+      be_job <= job;
+      @(posedge i_clk);
+      while (!be_job_ready) @(posedge i_clk);
+      be_job_valid <= 1'b0;
+      n = 0;
+      while (n < job_total[j]) begin
+        if (job_kill_at[j] >= 0 && n >= job_kill_at[j]) begin
+          killed_slot[job_slot[j]] = 1'b1;
+          llr_valid <= 1'b0;
+          kill_req <= 1'b1;
+          kill_req_slot <= SLOT_W'(job_slot[j]);
+          @(posedge i_clk);
+          kill_req <= 1'b0;
+          pos += job_total[j] - n;
+          n = job_total[j];
+          continue;
+        end
+        g = '0;
+        g.slot = SLOT_W'(job_slot[j]);
+        g.count = 4'(job_qm[j]);
+        g.last_job = n + job_qm[j] == job_total[j];
+        for (int i = 0; i < job_qm[j]; i++) g.llr[i] = llr_mem[pos+i];
+        pos += job_qm[j];
+        if (job_stall[j] != 0 && $urandom_range(0, 3) == 0) begin
+          llr_valid <= 1'b0;
+          @(posedge i_clk);
+        end
+        llr_valid <= 1'b1;
+        llr <= g;
+        @(posedge i_clk);
+        while (!llr_ready) @(posedge i_clk);
+        n += job_qm[j];
+      end
+      llr_valid <= 1'b0;
+      if (job_kill_at[j] == -2) begin
+        // kill once the first block of the job is on the output
+        while (!(stg_valid && stg_hdr.slot == SLOT_W'(job_slot[j]))) @(posedge i_clk);
+        kill_req <= 1'b1;
+        kill_req_slot <= SLOT_W'(job_slot[j]);
+        @(posedge i_clk);
+        kill_req <= 1'b0;
+      end
+    end
+    while (n_blocks_seen < expected_blocks) @(posedge i_clk);
+    repeat (100) @(posedge i_clk);
+    while (busy != '0) @(posedge i_clk);
+    if (pos != n_llr) error($sformatf("used %0d of %0d soft values", pos, n_llr));
+    if (n_parity != 1) error($sformatf("%0d parity errors reported, expected 1", n_parity));
+    if (!rerun_done) error("no rerun was requested");
+    for (int j = 0; j < n_jobs; j++)
+    $display(
+        "job %0d: slot %0d K %0d rv %0d E %0d, bank conflict stalls %0d",
+        j,
+        job_slot[j],
+        job_k_plus[j],
+        job_rv[j],
+        job_total[j],
+        job_stalls[j]
+    );
+    $display("blocks %0d, beats %0d, bank conflict stalls %0d, errors %0d, cycles %0d",
+             n_blocks_seen, n_beats, n_conflicts, n_errors, cycle);
+    if (n_errors == 0 && n_blocks_seen == expected_blocks && expected_blocks > 0)
+      $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

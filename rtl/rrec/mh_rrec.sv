@@ -1,0 +1,607 @@
+module mh_rrec
+  import mh_pkg::*;
+  import mh_rrec_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // jobs in front-end order
+    input  logic    i_be_job_valid,
+    output logic    o_be_job_ready,
+    input  be_job_t i_be_job,
+
+    // soft values from the demapper
+    input  logic     i_llr_valid,
+    output logic     o_llr_ready,
+    input  llr_grp_t i_llr,
+
+    // tables
+    input logic [N_COLS-1:0][4:0] i_colperm,
+    input logic [       3:0][4:0] i_rv_col,
+
+    // staged sums to mh_harq
+    output logic        o_stg_valid,
+    input  logic        i_stg_ready,
+    output cb_hdr_t     o_stg_hdr,
+    output stage_beat_t o_stg,
+    input  logic        i_stg_rerun,
+
+    output logic o_init_done,
+
+    // segmentation service
+    input  logic            i_seg_valid,
+    output logic            o_seg_ready,
+    input  logic [TB_W-1:0] i_seg_tb_size,
+    input  mod_e            i_seg_modulation,
+    input  logic [RB_W-1:0] i_seg_num_rb,
+    output logic            o_seg_rsp_valid,
+    output logic            o_seg_legal,
+    output seg_t            o_seg,
+
+    // parity
+    input  logic              i_parity_inject,
+    output logic              o_parity_err_valid,
+    output logic [SLOT_W-1:0] o_parity_err_slot,
+
+    // kill
+    input  logic                   i_kill_valid,
+    input  logic [     SLOT_W-1:0] i_kill_slot,
+    output logic [N_JOB_SLOTS-1:0] o_busy,
+
+    // stalls from a bank conflict, for measurement
+    output logic o_conflict
+);
+
+  localparam int SETTLE_CYCLES = 3;
+  localparam int SETTLE_W = 2;
+
+  typedef enum logic [2:0] {
+    SS_FREE,
+    SS_ACC,
+    SS_SETTLE,
+    SS_FULL,
+    SS_DRAIN,
+    SS_CLEAR
+  } slot_state_e;
+
+  typedef enum logic [2:0] {
+    CB_IDLE,
+    CB_PARAM,
+    CB_MASK,
+    CB_WAIT_SLOT,
+    CB_RUN
+  } cb_state_e;
+
+  // job registers
+  logic pend_valid_r;
+  be_job_t pend_r;
+  logic cur_valid_r;
+  // modulation and allocation are not needed here because the block sizes come with the job
+  /* verilator lint_off UNUSEDSIGNAL */
+  be_job_t cur_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N_JOB_SLOTS-1:0] killed_r;
+  logic [N_JOB_SLOTS-1:0] kill_now;
+  logic parity_err;
+  logic [SLOT_W-1:0] parity_err_job;
+
+  // code block setup
+  cb_state_e cb_state_r;
+  logic [C_W-1:0] cb_r;
+  logic [K_W-1:0] cb_k_r;
+  logic [K_IDX_W-1:0] cb_k_idx_r;
+  logic [G_W-1:0] cb_e_r;
+  logic [ROW_W-1:0] cb_rows_r;
+  logic [COL_W-1:0] cb_nd_r;
+  logic [N_COLS-1:0] null_sys_r;
+  logic [N_COLS-1:0] null_d2_r;
+  logic [N_COLS-1:0] last_d2_r;
+  cb_hdr_t cb_hdr;
+  logic free_found;
+  logic free_slot;
+  logic cb_start;
+  logic acc_slot_r;
+
+  // staging slots
+  slot_state_e [N_STAGE_SLOTS-1:0] ss_r;
+  logic [N_STAGE_SLOTS-1:0][SLOT_W-1:0] ss_job_r;
+  logic [N_STAGE_SLOTS-1:0][ROW_W-1:0] ss_rows_r;
+  logic [N_STAGE_SLOTS-1:0][COL_W-1:0] ss_nd_r;
+  cb_hdr_t [N_STAGE_SLOTS-1:0] ss_hdr_r;
+  logic [N_STAGE_SLOTS-1:0][SETTLE_W-1:0] ss_settle_r;
+  logic [N_STAGE_SLOTS-1:0] ss_abort_r;
+  logic [N_STAGE_SLOTS-1:0][BANK_ADDR_W-1:0] ss_clear_addr_r;
+  logic [N_STAGE_SLOTS-1:0] ss_abort;
+  logic init_done_r;
+
+  // drain order
+  logic [1:0] order_count_r;
+  logic [N_STAGE_SLOTS-1:0] order_r;
+  logic drain_slot_r;
+  logic drain_start;
+  logic drain_abort;
+  logic drain_active;
+  logic drain_done;
+  logic drain_parity_err;
+  logic drain_rd_en;
+  logic [BANK_ADDR_W-1:0] drain_rd_addr;
+
+  // accumulation
+  logic acc_active;
+  logic acc_done;
+  logic acc_flush;
+  logic acc_llr_valid;
+  logic acc_llr_ready;
+  logic [N_LANES-1:0] req_valid;
+  acc_req_t [N_LANES-1:0] req;
+  logic [N_LANES-1:0] rmw_valid_r;
+  acc_req_t [N_LANES-1:0] rmw_req_r;
+  logic rmw_slot_r;
+  logic [N_LANES-1:0] wr_valid_r;
+  acc_req_t [N_LANES-1:0] wr_req_r;
+  logic [N_LANES-1:0][ENTRY_W-1:0] wr_data_r;
+  logic wr_slot_r;
+  logic [N_LANES-1:0][ENTRY_W-1:0] rmw_old;
+  logic signed [STAGE_W:0] rmw_sum_wide;
+  logic [N_LANES-1:0] rmw_parity_bad;
+  logic inject_arm_r;
+
+  // memories
+  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0] ram_re;
+  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][BANK_ADDR_W-1:0] ram_raddr;
+  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][ENTRY_W-1:0] ram_rdata;
+  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0] ram_we;
+  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][BANK_ADDR_W-1:0] ram_waddr;
+  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][ENTRY_W-1:0] ram_wdata;
+
+  // segmentation
+  mh_seg u_seg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_seg_valid     (i_seg_valid),
+      .o_seg_ready     (o_seg_ready),
+      .i_seg_tb_size   (i_seg_tb_size),
+      .i_seg_modulation(i_seg_modulation),
+      .i_seg_num_rb    (i_seg_num_rb),
+      .o_seg_rsp_valid (o_seg_rsp_valid),
+      .o_seg_legal     (o_seg_legal),
+      .o_seg           (o_seg)
+  );
+
+  // kill and parity decode
+  always_comb begin
+    kill_now = '0;
+    if (i_kill_valid) kill_now[i_kill_slot] = 1'b1;
+    if (parity_err) kill_now[parity_err_job] = 1'b1;
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_STAGE_SLOTS; i++) begin
+      ss_abort[i] = kill_now[ss_job_r[i]] && ss_r[i] inside {SS_ACC, SS_SETTLE, SS_FULL, SS_DRAIN};
+    end
+  end
+
+  // job queue
+  assign o_be_job_ready = !pend_valid_r && init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+      cur_valid_r <= 1'b0;
+      killed_r <= '0;
+    end else begin
+      killed_r <= killed_r | kill_now;
+      if (i_be_job_valid && o_be_job_ready) begin
+        pend_valid_r <= 1'b1;
+        killed_r[i_be_job.slot] <= 1'b0;
+      end else if (pend_valid_r && kill_now[pend_r.slot]) begin
+        pend_valid_r <= 1'b0;
+      end else if (pend_valid_r && !cur_valid_r) begin
+        pend_valid_r <= 1'b0;
+      end
+      if (cur_valid_r && kill_now[cur_r.slot]) cur_valid_r <= 1'b0;
+      else if (cb_state_r == CB_RUN && acc_done && cb_r == cur_r.seg.c - 1'b1) cur_valid_r <= 1'b0;
+      else if (!cur_valid_r && pend_valid_r && !kill_now[pend_r.slot]) cur_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_be_job_valid && o_be_job_ready) pend_r <= i_be_job;
+    if (!cur_valid_r && pend_valid_r) cur_r <= pend_r;
+  end
+
+  // llr routing; groups of a killed job are dropped
+  assign acc_llr_valid = i_llr_valid && cur_valid_r && i_llr.slot == cur_r.slot &&
+      cb_state_r == CB_RUN && !killed_r[i_llr.slot];
+  assign o_llr_ready = killed_r[i_llr.slot] ||
+      (cur_valid_r && i_llr.slot == cur_r.slot && cb_state_r == CB_RUN && acc_llr_ready);
+
+  // code block sequencing
+  assign acc_flush = cur_valid_r && kill_now[cur_r.slot];
+  assign free_found = ss_r[0] == SS_FREE || ss_r[1] == SS_FREE;
+  assign free_slot = ss_r[0] != SS_FREE;
+  assign cb_start = cb_state_r == CB_WAIT_SLOT && free_found && !acc_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cb_state_r <= CB_IDLE;
+      cb_r <= '0;
+    end else if (acc_flush) begin
+      cb_state_r <= CB_IDLE;
+    end else begin
+      case (cb_state_r)
+        CB_IDLE:
+        if (cur_valid_r) begin
+          cb_state_r <= CB_PARAM;
+          cb_r <= '0;
+        end
+        CB_PARAM: cb_state_r <= CB_MASK;
+        CB_MASK: cb_state_r <= CB_WAIT_SLOT;
+        CB_WAIT_SLOT: if (cb_start) cb_state_r <= CB_RUN;
+        CB_RUN:
+        if (acc_done) begin
+          if (cb_r == cur_r.seg.c - 1'b1) cb_state_r <= CB_IDLE;
+          else begin
+            cb_state_r <= CB_PARAM;
+            cb_r <= cb_r + 1'b1;
+          end
+        end
+        default: cb_state_r <= CB_IDLE;
+      endcase
+    end
+  end
+
+  // block geometry
+  always_ff @(posedge i_clk) begin
+    if (cb_state_r == CB_PARAM) begin
+      if (cb_r < cur_r.seg.c_minus) begin
+        cb_k_r <= cur_r.seg.k_minus;
+        cb_k_idx_r <= cur_r.seg.k_minus_idx;
+        cb_rows_r <= ROW_W'((cur_r.seg.k_minus + K_W'(35)) >> 5);
+      end else begin
+        cb_k_r <= cur_r.seg.k_plus;
+        cb_k_idx_r <= cur_r.seg.k_plus_idx;
+        cb_rows_r <= ROW_W'((cur_r.seg.k_plus + K_W'(35)) >> 5);
+      end
+      cb_e_r <= (cb_r < cur_r.seg.n_small) ? cur_r.seg.e_small : cur_r.seg.e_large;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cb_state_r == CB_MASK) begin
+      cb_nd_r <= COL_W'(K_W'({cb_rows_r, 5'b00000}) - cb_k_r - K_W'(4));
+      for (int j = 0; j < N_COLS; j++) begin
+        null_sys_r[j] <= K_W'(i_colperm[j]) < K_W'({cb_rows_r, 5'b00000}) - cb_k_r - K_W'(4);
+        null_d2_r[j] <= K_W'(i_colperm[j]) + K_W'(1) <
+            K_W'({cb_rows_r, 5'b00000}) - cb_k_r - K_W'(4);
+        last_d2_r[j] <= i_colperm[j] == 5'(N_COLS - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    cb_hdr = '0;
+    cb_hdr.slot = cur_r.slot;
+    cb_hdr.cb = cb_r;
+    cb_hdr.c = cur_r.seg.c;
+    cb_hdr.k = cb_k_r;
+    cb_hdr.k_idx = cb_k_idx_r;
+    cb_hdr.filler = (cb_r == '0) ? cur_r.seg.filler : '0;
+    cb_hdr.harq_proc = cur_r.harq_proc;
+    cb_hdr.harq_mode = cur_r.harq_mode;
+    cb_hdr.tb_size = cur_r.tb_size;
+    cb_hdr.out_addr = cur_r.out_addr;
+    cb_hdr.last_cb = cb_r == cur_r.seg.c - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cb_start) acc_slot_r <= free_slot;
+  end
+
+  mh_rrec_acc u_acc (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (cb_start),
+      .i_rows     (cb_rows_r),
+      .i_start_col(i_rv_col[cur_r.rv]),
+      .i_e        (cb_e_r),
+      .i_null_sys (null_sys_r),
+      .i_null_d2  (null_d2_r),
+      .i_last_d2  (last_d2_r),
+      .i_flush    (acc_flush),
+      .o_active   (acc_active),
+      .o_done     (acc_done),
+      .i_llr_valid(acc_llr_valid),
+      .o_llr_ready(acc_llr_ready),
+      .i_llr_count(i_llr.count),
+      .i_llr      (i_llr.llr),
+      .o_req_valid(req_valid),
+      .o_req      (req),
+      .o_conflict (o_conflict)
+  );
+
+  // read-modify-write of the accumulators
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      rmw_old[l] = ram_rdata[rmw_slot_r][rmw_req_r[l].plane][rmw_req_r[l].bank];
+      rmw_parity_bad[l] = rmw_valid_r[l] && (^rmw_old[l]);
+    end
+  end
+
+  assign rmw_sum_wide = (STAGE_W + 1)'($signed(
+      rmw_old[0][STAGE_W-1:0]
+  )) + (STAGE_W + 1)'($signed(
+      rmw_req_r[0].llr
+  ));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rmw_valid_r  <= '0;
+      wr_valid_r   <= '0;
+      inject_arm_r <= 1'b0;
+    end else begin
+      rmw_valid_r <= req_valid;
+      wr_valid_r  <= rmw_valid_r;
+      if (i_parity_inject) inject_arm_r <= 1'b1;
+      else if (wr_valid_r[0]) inject_arm_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rmw_req_r  <= req;
+    rmw_slot_r <= acc_slot_r;
+    wr_req_r   <= rmw_req_r;
+    wr_slot_r  <= rmw_slot_r;
+    for (int l = 0; l < N_LANES; l++) begin
+      wr_data_r[l] <= with_parity(
+          rmw_old[l][STAGE_W-1:0] + {{(STAGE_W - LLR_W) {rmw_req_r[l].llr[LLR_W-1]}}, rmw_req_r[l].llr},
+          1'b0
+      );
+    end
+  end
+
+  assign parity_err = init_done_r && (|rmw_parity_bad || drain_parity_err);
+  assign parity_err_job = (|rmw_parity_bad) ? ss_job_r[rmw_slot_r] : ss_job_r[drain_slot_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_parity_err_valid <= 1'b0;
+    else o_parity_err_valid <= parity_err && !killed_r[parity_err_job];
+    o_parity_err_slot <= parity_err_job;
+  end
+
+  // memory ports
+  always_comb begin
+    ram_re = '0;
+    ram_raddr = '0;
+    ram_we = '0;
+    ram_waddr = '0;
+    ram_wdata = '0;
+    for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+      for (int p = 0; p < N_PLANES; p++) begin
+        for (int b = 0; b < N_BANKS; b++) begin
+          if (drain_rd_en && drain_slot_r == 1'(s)) begin
+            ram_re[s][p][b] = 1'b1;
+            ram_raddr[s][p][b] = drain_rd_addr;
+          end
+          for (int l = 0; l < N_LANES; l++) begin
+            if (req_valid[l] && acc_slot_r == 1'(s) && req[l].plane == 2'(p) &&
+                req[l].bank == 2'(b)) begin
+              ram_re[s][p][b] = 1'b1;
+              ram_raddr[s][p][b] = req[l].addr;
+            end
+            if (wr_valid_r[l] && wr_slot_r == 1'(s) && wr_req_r[l].plane == 2'(p) &&
+                wr_req_r[l].bank == 2'(b)) begin
+              ram_we[s][p][b] = 1'b1;
+              ram_waddr[s][p][b] = wr_req_r[l].addr;
+              ram_wdata[s][p][b] = wr_data_r[l] ^ {inject_arm_r && l == 0, {STAGE_W{1'b0}}};
+            end
+          end
+          if (ss_r[s] == SS_CLEAR) begin
+            ram_we[s][p][b] = 1'b1;
+            ram_waddr[s][p][b] = ss_clear_addr_r[s];
+            ram_wdata[s][p][b] = '0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < N_STAGE_SLOTS; s++) begin : g_slot
+    mh_rrec_slot_ram u_ram (
+        .i_clk  (i_clk),
+        .i_re   (ram_re[s]),
+        .i_raddr(ram_raddr[s]),
+        .o_rdata(ram_rdata[s]),
+        .i_we   (ram_we[s]),
+        .i_waddr(ram_waddr[s]),
+        .i_wdata(ram_wdata[s])
+    );
+  end
+
+  // staging slot life cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+        ss_r[s] <= SS_CLEAR;
+        ss_rows_r[s] <= ROW_W'(ROWS_MAX);
+        ss_clear_addr_r[s] <= '0;
+        ss_settle_r[s] <= '0;
+        ss_abort_r[s] <= 1'b0;
+      end
+    end else begin
+      for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+        case (ss_r[s])
+          SS_FREE:
+          if (cb_start && free_slot == 1'(s)) begin
+            ss_r[s] <= SS_ACC;
+            ss_rows_r[s] <= cb_rows_r;
+            ss_abort_r[s] <= 1'b0;
+          end
+          SS_ACC:
+          if (ss_abort[s] || (acc_done && acc_slot_r == 1'(s))) begin
+            ss_r[s] <= SS_SETTLE;
+            ss_settle_r[s] <= SETTLE_W'(SETTLE_CYCLES - 1);
+            ss_abort_r[s] <= ss_abort[s];
+          end
+          SS_SETTLE: begin
+            if (ss_abort[s]) ss_abort_r[s] <= 1'b1;
+            if (ss_settle_r[s] != '0) ss_settle_r[s] <= ss_settle_r[s] - 1'b1;
+            else if (ss_abort_r[s] || ss_abort[s]) ss_r[s] <= SS_CLEAR;
+            else ss_r[s] <= SS_FULL;
+          end
+          SS_FULL:
+          if (ss_abort[s]) ss_r[s] <= SS_CLEAR;
+          else if (drain_start && order_r[0] == 1'(s)) ss_r[s] <= SS_DRAIN;
+          SS_DRAIN: if (ss_abort[s] || drain_done) ss_r[s] <= SS_CLEAR;
+          SS_CLEAR: begin
+            ss_clear_addr_r[s] <= ss_clear_addr_r[s] + 1'b1;
+            if (ss_clear_addr_r[s] == BANK_ADDR_W'({ss_rows_r[s] - 1'b1, 3'b111})) begin
+              ss_r[s] <= SS_FREE;
+              ss_clear_addr_r[s] <= '0;
+            end
+          end
+          default: ss_r[s] <= SS_FREE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+      if (cb_start && free_slot == 1'(s)) begin
+        ss_job_r[s] <= cur_r.slot;
+        ss_nd_r[s]  <= cb_nd_r;
+        ss_hdr_r[s] <= cb_hdr;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) init_done_r <= 1'b0;
+    else if (ss_r[0] == SS_FREE && ss_r[1] == SS_FREE) init_done_r <= 1'b1;
+  end
+
+  // blocks drain in the order they filled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_count_r <= '0;
+      order_r <= '0;
+    end else begin
+      logic [1:0] count;
+      logic [N_STAGE_SLOTS-1:0] order;
+      count = order_count_r;
+      order = order_r;
+      if (drain_start) begin
+        order[0] = order[1];
+        count = count - 1'b1;
+      end
+      for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+        if (ss_r[s] == SS_FULL && ss_abort[s] && !(drain_start && order_r[0] == 1'(s))) begin
+          if (count == 2'd2 && order[0] == 1'(s)) order[0] = order[1];
+          count = count - 1'b1;
+        end
+      end
+      for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+        if (ss_r[s] == SS_SETTLE && ss_settle_r[s] == '0 && !ss_abort_r[s] && !ss_abort[s]) begin
+          order[count[0]] = 1'(s);
+          count = count + 1'b1;
+        end
+      end
+      order_count_r <= count;
+      order_r <= order;
+    end
+  end
+
+  assign drain_start = !drain_active && order_count_r != '0 && ss_r[order_r[0]] == SS_FULL &&
+      !ss_abort[order_r[0]];
+
+  always_ff @(posedge i_clk) begin
+    if (drain_start) drain_slot_r <= order_r[0];
+  end
+
+  assign drain_abort = drain_active && (ss_abort[drain_slot_r] || drain_parity_err);
+
+  mh_rrec_drain u_drain (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (drain_start),
+      .i_rows      (ss_rows_r[order_r[0]]),
+      .i_nd        (ss_nd_r[order_r[0]]),
+      .i_hdr       (ss_hdr_r[order_r[0]]),
+      .i_colperm   (i_colperm),
+      .i_abort     (drain_abort),
+      .i_restart   (i_stg_rerun),
+      .o_active    (drain_active),
+      .o_done      (drain_done),
+      .o_parity_err(drain_parity_err),
+      .o_rd_en     (drain_rd_en),
+      .o_rd_addr   (drain_rd_addr),
+      .i_rd_data   (ram_rdata[drain_slot_r]),
+      .o_stg_valid (o_stg_valid),
+      .i_stg_ready (i_stg_ready),
+      .o_stg_hdr   (o_stg_hdr),
+      .o_stg       (o_stg)
+  );
+
+  // slots held
+  always_comb begin
+    o_busy = '0;
+    if (pend_valid_r) o_busy[pend_r.slot] = 1'b1;
+    if (cur_valid_r) o_busy[cur_r.slot] = 1'b1;
+    for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+      if (ss_r[s] inside {SS_ACC, SS_SETTLE, SS_FULL, SS_DRAIN}) o_busy[ss_job_r[s]] = 1'b1;
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+`ifndef SYNTHESIS
+  a_be_job_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_be_job_valid && !o_be_job_ready |=> i_be_job_valid && $stable(
+      i_be_job
+  ));
+  a_llr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_llr_valid && !o_llr_ready && !kill_now[i_llr.slot] |=> i_llr_valid && $stable(
+      i_llr
+  ));
+  a_stg_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stg_valid && !i_stg_ready && !drain_abort && !i_stg_rerun |=> o_stg_valid && $stable(
+      o_stg
+  ) && $stable(
+      o_stg_hdr
+  ));
+  a_one_accumulating_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ss_r[0] == SS_ACC && ss_r[1] == SS_ACC));
+  a_acc_slot_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |req_valid |-> ss_r[acc_slot_r] inside {SS_ACC, SS_SETTLE});
+  a_write_slot_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |wr_valid_r |-> ss_r[wr_slot_r] inside {SS_ACC, SS_SETTLE});
+  a_exact_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rmw_valid_r[0] && !rmw_parity_bad[0] |->
+      rmw_sum_wide[STAGE_W] == rmw_sum_wide[STAGE_W-1]);
+  a_acc_runs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cb_state_r == CB_RUN && !$past(
+      cb_start
+  ) |-> acc_active);
+  a_no_rmw_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rmw_valid_r[0] && req_valid[0] && rmw_req_r[0].plane == req[0].plane |->
+      rmw_req_r[0].addr != req[0].addr || rmw_req_r[0].bank != req[0].bank);
+  a_drain_reads_full_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_rd_en |-> ss_r[drain_slot_r] == SS_DRAIN);
+  a_order_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r <= 2'd2);
+  a_job_ends_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cb_state_r == CB_RUN && acc_done && cb_r == cur_r.seg.c - 1'b1 |-> i_llr_valid == 1'b0 ||
+      i_llr.slot != cur_r.slot);
+`endif
+
+endmodule

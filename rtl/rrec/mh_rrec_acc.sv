@@ -1,0 +1,294 @@
+module mh_rrec_acc
+  import mh_pkg::*;
+  import mh_rrec_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // code block start and abort
+    input  logic              i_start,
+    input  logic [ ROW_W-1:0] i_rows,
+    input  logic [ COL_W-1:0] i_start_col,
+    input  logic [   G_W-1:0] i_e,
+    input  logic [N_COLS-1:0] i_null_sys,
+    input  logic [N_COLS-1:0] i_null_d2,
+    input  logic [N_COLS-1:0] i_last_d2,
+    input  logic              i_flush,
+    output logic              o_active,
+    output logic              o_done,
+
+    // llr groups of the running job
+    input  logic                         i_llr_valid,
+    output logic                         o_llr_ready,
+    input  logic [       3:0]            i_llr_count,
+    input  logic [QM_MAX-1:0][LLR_W-1:0] i_llr,
+
+    // accumulation requests
+    output logic     [N_LANES-1:0] o_req_valid,
+    output acc_req_t [N_LANES-1:0] o_req,
+    output logic                   o_conflict
+);
+
+  localparam int QUEUE_DEPTH = 16;
+  localparam int QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QCNT_W = QPTR_W + 1;
+  localparam int N_CAND = 4;
+  localparam int PF_DEPTH = 16;
+  localparam int PF_PTR_W = $clog2(PF_DEPTH);
+  localparam int PF_CNT_W = PF_PTR_W + 1;
+
+  typedef struct packed {
+    logic [1:0] plane;
+    logic [1:0] bank;
+    logic [BANK_ADDR_W-1:0] addr;
+  } slot_pos_t;
+
+  // llr queue
+  logic [QUEUE_DEPTH-1:0][LLR_W-1:0] queue_r;
+  logic [QPTR_W-1:0] q_rd_r;
+  logic [QPTR_W-1:0] q_wr_r;
+  logic [QCNT_W-1:0] q_count_r;
+  logic q_push;
+  logic [1:0] q_pop;
+
+  // generator, four buffer positions a cycle
+  logic gen_active_r;
+  logic gen_go;
+  logic [ROW_W-1:0] row_max_r;
+  logic [N_COLS-1:0] null_sys_r;
+  logic [N_COLS-1:0] null_d2_r;
+  logic [N_COLS-1:0] last_d2_r;
+  cb_pos_t pos_r;
+  cb_pos_t [N_CAND:0] cand;
+  logic [N_CAND-1:0] cand_null;
+  logic cand_valid_r;
+  slot_pos_t [N_CAND-1:0] cand_pos_r;
+  logic [N_CAND-1:0] cand_keep_r;
+
+  // non-null positions in buffer order
+  slot_pos_t [PF_DEPTH-1:0] pf_r;
+  logic [PF_PTR_W-1:0] pf_rd_r;
+  logic [PF_PTR_W-1:0] pf_wr_r;
+  logic [PF_CNT_W-1:0] pf_count_r;
+  logic [N_CAND-1:0][PF_PTR_W-1:0] pf_offset;
+  logic [PF_CNT_W-1:0] pf_push;
+
+  // consumer
+  logic active_r;
+  logic [G_W-1:0] remaining_r;
+  logic [1:0] want;
+  logic [1:0] take;
+  logic conflict;
+  slot_pos_t head0;
+  slot_pos_t head1;
+
+  // the d2 null at the end of a column is stepped over here, so four raw positions always
+  // hold at least two non-null ones except next to that column
+  function automatic cb_pos_t step(input cb_pos_t p, input logic [ROW_W-1:0] row_max,
+                                   input logic [N_COLS-1:0] last_d2);
+    cb_pos_t n;
+    logic col_end;
+    logic skip_d2;
+    n = p;
+    col_end = p.row == row_max;
+    skip_d2 = p.parity_region && !p.half && col_end && last_d2[p.col];
+    if (!p.parity_region || p.half || skip_d2) begin
+      n.row = col_end ? '0 : p.row + 1'b1;
+      if (col_end) begin
+        n.col = p.col + 1'b1;
+        if (p.col == COL_W'(N_COLS - 1)) n.parity_region = !p.parity_region;
+      end
+    end
+    n.half = p.parity_region && !p.half && !skip_d2;
+    return n;
+  endfunction
+
+  function automatic logic [1:0] plane_of(input logic parity_region, input logic half);
+    return parity_region ? (half ? 2'd2 : 2'd1) : 2'd0;
+  endfunction
+
+  function automatic slot_pos_t slot_pos(input cb_pos_t p);
+    slot_pos_t r;
+    r.plane = plane_of(p.parity_region, p.half);
+    r.bank  = p.col[1:0] + p.row[1:0];
+    r.addr  = BANK_ADDR_W'({p.row, p.col[COL_W-1:2]});
+    return r;
+  endfunction
+
+  // candidate positions
+  assign cand[0] = pos_r;
+  for (genvar i = 1; i <= N_CAND; i++) begin : g_cand
+    assign cand[i] = step(cand[i-1], row_max_r, last_d2_r);
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_CAND; i++) begin
+      if (plane_of(cand[i].parity_region, cand[i].half) == 2'd2)
+        cand_null[i] = cand[i].row == '0 && null_d2_r[cand[i].col];
+      else cand_null[i] = cand[i].row == '0 && null_sys_r[cand[i].col];
+    end
+  end
+
+  // room for the candidates in flight and the next four
+  assign gen_go = gen_active_r && pf_count_r <= PF_CNT_W'(PF_DEPTH - 2 * N_CAND);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      gen_active_r <= 1'b0;
+      cand_valid_r <= 1'b0;
+    end else if (i_start) begin
+      gen_active_r <= 1'b1;
+      cand_valid_r <= 1'b0;
+    end else begin
+      if (o_done) gen_active_r <= 1'b0;
+      cand_valid_r <= gen_go && !o_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      row_max_r <= i_rows - 1'b1;
+      null_sys_r <= i_null_sys;
+      null_d2_r <= i_null_d2;
+      last_d2_r <= i_last_d2;
+      pos_r <= '{parity_region: 1'b0, col: i_start_col, row: '0, half: 1'b0};
+    end else if (gen_go) begin
+      pos_r <= cand[N_CAND];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_CAND; i++) begin
+      cand_pos_r[i]  <= slot_pos(cand[i]);
+      cand_keep_r[i] <= !cand_null[i];
+    end
+  end
+
+  // compact the kept candidates into the position fifo
+  always_comb begin
+    pf_push = '0;
+    for (int i = 0; i < N_CAND; i++) begin
+      pf_offset[i] = PF_PTR_W'(pf_push);
+      if (cand_keep_r[i]) pf_push = pf_push + 1'b1;
+    end
+    if (!cand_valid_r) pf_push = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cand_valid_r) begin
+      for (int i = 0; i < N_CAND; i++) begin
+        if (cand_keep_r[i]) pf_r[pf_wr_r+pf_offset[i]] <= cand_pos_r[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      pf_rd_r <= '0;
+      pf_wr_r <= '0;
+      pf_count_r <= '0;
+    end else begin
+      pf_rd_r <= pf_rd_r + PF_PTR_W'(take);
+      pf_wr_r <= pf_wr_r + PF_PTR_W'(pf_push);
+      pf_count_r <= pf_count_r + pf_push - PF_CNT_W'(take);
+    end
+  end
+
+  // two soft values a cycle unless both fall in one bank
+  assign head0 = pf_r[pf_rd_r];
+  assign head1 = pf_r[pf_rd_r+1'b1];
+  assign conflict = head0.plane == head1.plane && head0.bank == head1.bank;
+
+  always_comb begin
+    if (!active_r || q_count_r == '0 || remaining_r == '0 || pf_count_r == '0) want = 2'd0;
+    else if (q_count_r == QCNT_W'(1) || remaining_r == G_W'(1) || pf_count_r == PF_CNT_W'(1))
+      want = 2'd1;
+    else want = 2'd2;
+    take = (want == 2'd2 && conflict) ? 2'd1 : want;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      remaining_r <= '0;
+    end else if (i_flush) begin
+      active_r <= 1'b0;
+      remaining_r <= '0;
+    end else if (i_start) begin
+      active_r <= 1'b1;
+      remaining_r <= i_e;
+    end else if (active_r) begin
+      remaining_r <= remaining_r - G_W'(take);
+      if (remaining_r == G_W'(take)) active_r <= 1'b0;
+    end
+  end
+
+  // request register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_req_valid <= '0;
+      o_conflict  <= 1'b0;
+    end else begin
+      o_req_valid[0] <= take != 2'd0 && !i_flush;
+      o_req_valid[1] <= take == 2'd2 && !i_flush;
+      o_conflict <= want == 2'd2 && conflict && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_req[0] <= '{plane: head0.plane, bank: head0.bank, addr: head0.addr, llr: queue_r[q_rd_r]};
+    o_req[1] <= '{
+        plane: head1.plane,
+        bank: head1.bank,
+        addr: head1.addr,
+        llr: queue_r[q_rd_r+1'b1]
+    };
+  end
+
+  assign o_active = active_r;
+  assign o_done = active_r && take != 2'd0 && remaining_r == G_W'(take);
+
+  // llr queue
+  assign o_llr_ready = q_count_r <= QCNT_W'(QUEUE_DEPTH - QM_MAX) && !i_flush;
+  assign q_push = i_llr_valid && o_llr_ready;
+  assign q_pop = take;
+
+  always_ff @(posedge i_clk) begin
+    if (q_push) begin
+      for (int i = 0; i < QM_MAX; i++) begin
+        if (4'(i) < i_llr_count) queue_r[q_wr_r+QPTR_W'(i)] <= i_llr[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      q_rd_r <= '0;
+      q_wr_r <= '0;
+      q_count_r <= '0;
+    end else begin
+      q_rd_r <= q_rd_r + QPTR_W'(q_pop);
+      if (q_push) q_wr_r <= q_wr_r + QPTR_W'(i_llr_count);
+      q_count_r <= q_count_r + (q_push ? QCNT_W'(i_llr_count) : '0) - QCNT_W'(q_pop);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_count_r <= QCNT_W'(QUEUE_DEPTH));
+  a_group_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      q_push |-> i_llr_count >= 4'd2 && i_llr_count <= 4'(QM_MAX));
+  a_position_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_count_r <= PF_CNT_W'(PF_DEPTH));
+  a_take_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take <= want && QCNT_W'(take) <= q_count_r && PF_CNT_W'(take) <= pf_count_r);
+  a_lane_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid[1] |-> o_req_valid[0]);
+  a_lanes_distinct_banks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid[1] |-> o_req[0].plane != o_req[1].plane || o_req[0].bank != o_req[1].bank);
+`endif
+
+endmodule
