@@ -16,8 +16,8 @@ module mh_rrec
     input  llr_grp_t i_llr,
 
     // tables
-    input logic [N_COLS-1:0][4:0] i_colperm,
-    input logic [       3:0][4:0] i_rv_col,
+    input logic [N_COLS-1:0][   COL_W-1:0] i_colperm,
+    input logic [  N_RV-1:0][RV_COL_W-1:0] i_rv_col,
 
     // staged sums to mh_harq
     output logic        o_stg_valid,

@@ -6,16 +6,16 @@ module mh_rrec_acc
     input logic i_rst_n,
 
     // code block start and abort
-    input  logic              i_start,
-    input  logic [ ROW_W-1:0] i_rows,
-    input  logic [ COL_W-1:0] i_start_col,
-    input  logic [   G_W-1:0] i_e,
-    input  logic [N_COLS-1:0] i_null_sys,
-    input  logic [N_COLS-1:0] i_null_d2,
-    input  logic [N_COLS-1:0] i_last_d2,
-    input  logic              i_flush,
-    output logic              o_active,
-    output logic              o_done,
+    input  logic                i_start,
+    input  logic [   ROW_W-1:0] i_rows,
+    input  logic [RV_COL_W-1:0] i_start_col,
+    input  logic [     G_W-1:0] i_e,
+    input  logic [  N_COLS-1:0] i_null_sys,
+    input  logic [  N_COLS-1:0] i_null_d2,
+    input  logic [  N_COLS-1:0] i_last_d2,
+    input  logic                i_flush,
+    output logic                o_active,
+    output logic                o_done,
 
     // llr groups of the running job
     input  logic                         i_llr_valid,
@@ -58,6 +58,7 @@ module mh_rrec_acc
   logic [N_COLS-1:0] null_sys_r;
   logic [N_COLS-1:0] null_d2_r;
   logic [N_COLS-1:0] last_d2_r;
+  cb_pos_t start;
   cb_pos_t pos_r;
   cb_pos_t [N_CAND:0] cand;
   logic [N_CAND-1:0] cand_null;
@@ -103,6 +104,26 @@ module mh_rrec_acc
     return n;
   endfunction
 
+  // an odd parity column starts R/2 interlaced pairs into a column, so with R odd the start
+  // falls on the v2 half of the middle row
+  function automatic cb_pos_t start_pos(input logic [RV_COL_W-1:0] column,
+                                        input logic [ROW_W-1:0] rows);
+    cb_pos_t p;
+    logic [COL_W:0] parity_col;
+    parity_col = (COL_W + 1)'(column - RV_COL_W'(N_COLS));
+    p.parity_region = column >= RV_COL_W'(N_COLS);
+    if (p.parity_region) begin
+      p.col  = parity_col[COL_W:1];
+      p.row  = parity_col[0] ? rows >> 1 : '0;
+      p.half = parity_col[0] && rows[0];
+    end else begin
+      p.col  = column[COL_W-1:0];
+      p.row  = '0;
+      p.half = 1'b0;
+    end
+    return p;
+  endfunction
+
   function automatic logic [1:0] plane_of(input logic parity_region, input logic half);
     return parity_region ? (half ? 2'd2 : 2'd1) : 2'd0;
   endfunction
@@ -114,6 +135,8 @@ module mh_rrec_acc
     r.addr  = BANK_ADDR_W'({p.row, p.col[COL_W-1:2]});
     return r;
   endfunction
+
+  assign start   = start_pos(i_start_col, i_rows);
 
   // candidate positions
   assign cand[0] = pos_r;
@@ -151,7 +174,7 @@ module mh_rrec_acc
       null_sys_r <= i_null_sys;
       null_d2_r <= i_null_d2;
       last_d2_r <= i_last_d2;
-      pos_r <= '{parity_region: 1'b0, col: i_start_col, row: '0, half: 1'b0};
+      pos_r <= start;
     end else if (gen_go) begin
       pos_r <= cand[N_CAND];
     end
@@ -286,6 +309,12 @@ module mh_rrec_acc
       take <= want && QCNT_W'(take) <= q_count_r && PF_CNT_W'(take) <= pf_count_r);
   a_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid[1] |-> o_req_valid[0]);
+  a_start_col_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> i_start_col < RV_COL_W'(N_CB_COLS));
+  a_start_not_d2_null :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && start.half |-> start.row != i_rows - 1'b1);
   a_lanes_distinct_banks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid[1] |-> o_req[0].plane != o_req[1].plane || o_req[0].bank != o_req[1].bank);

@@ -5,12 +5,16 @@ The forward bit selection is modelled from the rate matching rule of the air
 format: three streams of K+4 positions, sub-block interleaving with the column
 permutation, ND leading nulls, d2 offset by one position, a circular buffer of
 Kw = 96R with the systematic part first and v1/v2 interlaced, start k0 = R*RV_COL[rv]
-and nulls skipped. Every transmitted instance gets its own soft value, and the
-expected staged sum of a position is the exact sum over its instances.
+for a start column of 0 to 95, and nulls skipped. Every transmitted instance gets its
+own soft value, and the expected staged sum of a position is the exact sum over its
+instances. The selection of every block is also compared with the reference model.
 """
 import random
 import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import coding  # noqa: E402
 
 rng = random.Random(11)
 COLPERM = list(range(32))
@@ -22,7 +26,10 @@ COLPERM[COLPERM.index(31)], COLPERM[_i31] = COLPERM[_i31], 31
 _i30 = COLPERM.index(30)
 COLPERM[_i30], COLPERM[_i31 + 1] = COLPERM[_i31 + 1], 30
 assert sorted(COLPERM) == list(range(32)) and COLPERM[COLPERM.index(31) + 1] == 30
-RV_COL = [0, 9, 19, 31]
+# start column tables: systematic starts, the air format table, odd parity starts (the v2
+# half for R odd) and even parity starts including both ends of the parity region
+RV_TABLES = [[0, 9, 19, 31], [2, 26, 50, 74], [33, 63, 95, 47], [32, 94, 65, 81]]
+assert all(0 <= col < 96 for table in RV_TABLES for col in table)
 
 
 def circular_buffer(k):
@@ -43,10 +50,10 @@ def circular_buffer(k):
     return rows, w
 
 
-def select(k, rv, e):
+def select(k, start_col, e):
     rows, w = circular_buffer(k)
     kw = len(w)
-    k0 = rows * RV_COL[rv]
+    k0 = rows * start_col
     out = []
     j = 0
     while len(out) < e:
@@ -65,8 +72,8 @@ def llr_value(mode):
 
 class Job:
     def __init__(self, slot, qm, rv, k_plus, k_minus=0, c=1, c_minus=0, e_list=None,
-                 mode="rand", kill_at=-1, inject=0, stall=0):
-        self.slot, self.qm, self.rv = slot, qm, rv
+                 mode="rand", kill_at=-1, inject=0, stall=0, table=0):
+        self.slot, self.qm, self.rv, self.table = slot, qm, rv, table
         self.k_plus, self.k_minus, self.c, self.c_minus = k_plus, k_minus, c, c_minus
         self.e_list = e_list
         self.mode, self.kill_at, self.inject, self.stall = mode, kill_at, inject, stall
@@ -120,6 +127,25 @@ def main():
     # parity flipped on the first write of a job; the testbench kills it on the error
     jobs.append(Job(41, 2, 1, 1056, e_list=[4000], inject=1))
     jobs.append(Job(9, 2, 1, 1056, e_list=[4000], stall=1))
+    # the air format table at every rv, R even (K = 40, 1,056) and R odd (K = 64, 1,024, 6,080)
+    for k in (40, 64, 1024, 1056, 6080):
+        for rv in range(4):
+            for qm, e in ((2, 3 * (k + 4) // 2 // 2 * 2), (4, 4 * (((k + 4) * 3 + 200) // 4))):
+                jobs.append(Job(slot % 60 + 1, qm, rv, k, e_list=[e], stall=rv % 2, table=1))
+                slot += 1
+    # odd and even parity start columns, R even (K = 40, 120, 1,056) and odd (K = 64, 1,024,
+    # 6,144), with a short E that stops before the buffer wraps and a long one that wraps
+    for table in (2, 3):
+        for k in (40, 64, 120, 1024, 1056, 6144):
+            for rv in range(4):
+                for qm, e in ((2, (k + 4) // 2 * 2), (6, 6 * (((k + 4) * 3 + 100) // 6))):
+                    jobs.append(Job(slot % 60 + 1, qm, rv, k, e_list=[e], stall=(rv + table) % 2,
+                                    table=table))
+                    slot += 1
+    # R = 33 and R = 34 blocks of one job, back to back through both slots
+    jobs.append(Job(11, 2, 2, 1056, k_minus=1024, c=3, c_minus=1, e_list=[3000, 3000, 3002],
+                    table=2))
+    jobs.append(Job(12, 4, 0, 64, k_minus=56, c=2, c_minus=1, e_list=[300, 300], table=2))
 
     with open(out / "rrec_jobs.txt", "w") as fj, open(out / "rrec_llr.txt", "w") as fl, \
             open(out / "rrec_expect.txt", "w") as fe:
@@ -131,13 +157,16 @@ def main():
                 job.slot, job.qm, job.rv, job.c, job.c_minus, job.k_plus, job.k_minus,
                 idx_of_k(job.k_plus), idx_of_k(job.k_minus) if job.k_minus else 0,
                 job.e_small, job.e_large, job.n_small, total, job.kill_at, job.inject,
-                job.stall)) + "\n")
+                job.stall, job.table)) + "\n")
             for r in range(job.c):
                 k = job.k_minus if r < job.c_minus else job.k_plus
                 e = job.e_list[r]
                 assert e <= 96 * (k + 4)
                 sums = [[0] * (k + 4) for _ in range(3)]
-                for stream, t in select(k, job.rv, e):
+                selection = select(k, RV_TABLES[job.table][job.rv], e)
+                reference = coding.selection_map(k, e, job.rv, COLPERM, RV_TABLES[job.table])
+                assert [stream * (k + 4) + t for stream, t in selection] == reference.tolist()
+                for stream, t in selection:
                     v = llr_value(job.mode)
                     sums[stream][t] += v
                     fl.write(f"{v & 63}\n")
@@ -147,8 +176,11 @@ def main():
                     for t in range(k + 4):
                         fe.write(f"{sums[0][t]} {sums[1][t]} {sums[2][t]}\n")
     with open(out / "rrec_tables.txt", "w") as ft:
-        ft.write(" ".join(str(v) for v in COLPERM + RV_COL) + "\n")
-    print(f"gen.py: {len(jobs)} jobs, {nblocks} checked code blocks")
+        ft.write(" ".join(str(v) for v in COLPERM) + "\n")
+        for table in RV_TABLES:
+            ft.write(" ".join(str(v) for v in table) + "\n")
+    print(f"gen.py: {len(jobs)} jobs, {nblocks} checked code blocks, "
+          f"{sum(sum(job.e_list) for job in jobs)} soft values")
 
 
 if __name__ == "__main__":

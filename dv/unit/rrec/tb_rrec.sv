@@ -2,8 +2,9 @@ module tb_rrec;
   import mh_pkg::*;
 
   localparam int WATCHDOG = 3_000_000;
-  localparam int MAX_JOBS = 64;
-  localparam int MAX_LLR = 400_000;
+  localparam int MAX_JOBS = 256;
+  localparam int MAX_LLR = 800_000;
+  localparam int MAX_TABLES = 8;
   localparam int RERUN_SLOT = 10;
   localparam int RERUN_BEAT = 50;
 
@@ -17,7 +18,7 @@ module tb_rrec;
   logic llr_ready;
   llr_grp_t llr;
   logic [31:0][4:0] colperm;
-  logic [3:0][4:0] rv_col;
+  logic [3:0][6:0] rv_col;
   logic stg_valid;
   logic stg_ready;
   cb_hdr_t stg_hdr;
@@ -92,6 +93,11 @@ module tb_rrec;
   int job_kill_at[MAX_JOBS];
   int job_inject[MAX_JOBS];
   int job_stall[MAX_JOBS];
+  int job_table[MAX_JOBS];
+  int rv_table[MAX_TABLES][4];
+  int n_tables = 0;
+  int cur_table = 0;
+  bit table_used[MAX_TABLES];
   logic [5:0] llr_mem[MAX_LLR];
   int n_llr = 0;
   int job_stalls[MAX_JOBS];
@@ -226,20 +232,34 @@ module tb_rrec;
 
   initial begin
     int fd, n, v;
-    int cols[36];
+    int cols[32];
     fd = $fopen("rrec_tables.txt", "r");
     if (fd == 0) begin
       $display("TEST FAILED: rrec_tables.txt missing");
       $finish;
     end
-    for (int i = 0; i < 36; i++) void'($fscanf(fd, "%d", cols[i]));
+    n = 0;
+    for (int i = 0; i < 32; i++) n += $fscanf(fd, "%d", cols[i]);
+    while (n_tables < MAX_TABLES && $fscanf(
+        fd,
+        "%d %d %d %d\n",
+        rv_table[n_tables][0],
+        rv_table[n_tables][1],
+        rv_table[n_tables][2],
+        rv_table[n_tables][3]
+    ) == 4)
+    n_tables++;
     $fclose(fd);
+    if (n != 32 || n_tables == 0) begin
+      $display("TEST FAILED: rrec_tables.txt unreadable");
+      $finish;
+    end
     for (int i = 0; i < 32; i++) colperm[i] = 5'(cols[i]);
-    for (int i = 0; i < 4; i++) rv_col[i] = 5'(cols[32+i]);
+    for (int i = 0; i < 4; i++) rv_col[i] = 7'(rv_table[0][i]);
     fd = $fopen("rrec_jobs.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         job_slot[n_jobs],
         job_qm[n_jobs],
         job_rv[n_jobs],
@@ -255,8 +275,9 @@ module tb_rrec;
         job_total[n_jobs],
         job_kill_at[n_jobs],
         job_inject[n_jobs],
-        job_stall[n_jobs]
-    ) == 16)
+        job_stall[n_jobs],
+        job_table[n_jobs]
+    ) == 17)
     n_jobs++;
     $fclose(fd);
     fd = $fopen("rrec_llr.txt", "r");
@@ -324,6 +345,15 @@ module tb_rrec;
         parity_inject <= 1'b0;
         killed_slot[job_slot[j]] = 1'b1;
       end
+      if (job_table[j] != cur_table) begin
+        // the table is static configuration, so change it only with the unit empty
+        if (job_table[j] >= n_tables) error($sformatf("job %0d: no table %0d", j, job_table[j]));
+        while (busy != '0) @(posedge i_clk);
+        for (int i = 0; i < 4; i++) rv_col[i] <= 7'(rv_table[job_table[j]][i]);
+        @(posedge i_clk);
+        cur_table = job_table[j];
+      end
+      table_used[cur_table] = 1'b1;
       stall_mode = job_stall[j] != 0;
       be_job_valid <= 1'b1;
       be_job <= job;
@@ -375,13 +405,16 @@ module tb_rrec;
     if (pos != n_llr) error($sformatf("used %0d of %0d soft values", pos, n_llr));
     if (n_parity != 1) error($sformatf("%0d parity errors reported, expected 1", n_parity));
     if (!rerun_done) error("no rerun was requested");
+    for (int t = 0; t < n_tables; t++)
+    if (!table_used[t]) error($sformatf("start column table %0d not used", t));
     for (int j = 0; j < n_jobs; j++)
     $display(
-        "job %0d: slot %0d K %0d rv %0d E %0d, bank conflict stalls %0d",
+        "job %0d: slot %0d K %0d rv %0d start column %0d E %0d, bank conflict stalls %0d",
         j,
         job_slot[j],
         job_k_plus[j],
         job_rv[j],
+        rv_table[job_table[j]][job_rv[j]],
         job_total[j],
         job_stalls[j]
     );
