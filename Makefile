@@ -40,8 +40,6 @@ clean:
 	rm -rf $(BUILD)
 
 -include dv/top/top.mk
-top-build:
-	@true
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)

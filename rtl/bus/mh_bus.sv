@@ -111,8 +111,9 @@ module mh_bus
   assign o_axi_arsize = BEAT_SIZE;
   assign o_axi_arburst = BURST_INCR;
 
-  // read data, routed by the upper id bits; requesters never stall
-  assign o_axi_rready = 1'b1;
+  // read data, routed by the upper id bits; requesters never stall, and
+  // nothing is taken while in reset
+  assign o_axi_rready = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -133,7 +134,7 @@ module mh_bus
   end
 
   // write response, routed the same way
-  assign o_axi_bready = 1'b1;
+  assign o_axi_bready = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -8,6 +8,7 @@ module mh_tdec_input
     output logic                        o_dec_ready,
     input  cb_hdr_t                     i_dec_hdr,
     input  dec_beat_t                   i_dec,
+    input  logic                        i_dec_restart,
     input  logic                        i_inject,
     output logic                        o_injected,
     input  logic                        i_kill_valid,
@@ -57,7 +58,7 @@ module mh_tdec_input
       (i_kill_valid && (i_dec_hdr.slot == i_kill_slot));
   assign o_dec_ready = dropping || !full_r[load_buf_r];
   assign accept = i_dec_valid && o_dec_ready;
-  assign store = accept && !dropping;
+  assign store = accept && !dropping && !i_dec_restart;
 
   // filler steps of code block 0 and the all-zero check
   llr_t [STEPS_PER_BEAT-1:0][2:0] llr;
@@ -115,7 +116,7 @@ module mh_tdec_input
       if (i_inject) inject_r <= 1'b1;
       else if (store) inject_r <= 1'b0;
 
-      if (accept && !dropping) begin
+      if (store) begin
         if (i_dec.last) begin
           full_r[load_buf_r] <= 1'b1;
           killed_r[load_buf_r] <= 1'b0;
@@ -131,6 +132,12 @@ module mh_tdec_input
       end
       if (accept && dropping && i_dec.last) drop_r <= 1'b0;
       else if (i_dec_valid && drop_r && !dropping) drop_r <= 1'b0;
+
+      // a rerun of the block starts again from its first beat
+      if (i_dec_restart) begin
+        beat_r <= '0;
+        loading_nonzero_r <= 1'b0;
+      end
 
       if (i_blk_release) begin
         full_r[dec_buf_r] <= 1'b0;
@@ -213,7 +220,7 @@ module mh_tdec_input
 `ifndef SYNTHESIS
   a_dec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_kill_valid)
-      i_dec_valid && !o_dec_ready |=> i_dec_valid && $stable(
+      i_dec_valid && !o_dec_ready && !i_dec_restart |=> i_dec_valid && $stable(
       i_dec
   ) && $stable(
       i_dec_hdr
@@ -223,6 +230,9 @@ module mh_tdec_input
       store |-> !(i_rd_en && load_buf_r == dec_buf_r && full_r[dec_buf_r]));
   a_release_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_release |-> full_r[dec_buf_r]);
+  a_restart_loading_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_restart && beat_r != '0 |-> i_dec_hdr.slot == loading_slot_r);
   a_beats_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_r < IN_ADDR_W'(IN_WORDS));
 `endif

@@ -58,8 +58,13 @@ def segment(tb_size):
     return [k_minus] * c_minus + [k_plus] * c_plus, filler
 
 
+# kill points: none, in the input stream, as the last burst address is shown, after the last
+# write data beat, just after the last input beat
+KILLS = ["none", "input", "last_aw", "last_w", "input_done"]
+
+
 def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
-             kill=False):
+             kill="none"):
     tb = [rng.getrandbits(1) for _ in range(tb_size)]
     stream = tb + crc_bits(tb, POLY_A)
     sizes, filler = segment(tb_size)
@@ -96,7 +101,7 @@ def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, erro
         "sizes": sizes, "blocks": blocks, "results": results, "tb_ok": tb_ok, "cb_ok": cb_ok,
         "max_iter": max(it for _, _, it in results), "all_zero": int(all_zero_cb is not None),
         "bytes": out_bytes, "error_burst": -1 if error_burst is None else error_burst,
-        "kill": int(kill),
+        "kill": KILLS.index(kill),
     }
 
 
@@ -110,8 +115,14 @@ def main():
         make_job(rng, 20, 16, 0x0100030000, all_zero_cb=0, error_burst=0),
         make_job(rng, 33, 15000, 0x0100041000, error_burst=2),
         make_job(rng, 40, 4584, 0x0100050020),
-        make_job(rng, 41, 15000, 0x0100060000, kill=True),
+        make_job(rng, 41, 15000, 0x0100060000, kill="input"),
         make_job(rng, 42, 608, 0x0100070000),
+        make_job(rng, 50, 15000, 0x0100080000, kill="last_aw"),
+        make_job(rng, 51, 608, 0x0100090000),
+        make_job(rng, 52, 4584, 0x01000A0FC0, kill="last_w"),
+        make_job(rng, 53, 2000, 0x01000B0000),
+        make_job(rng, 54, 608, 0x01000C0000, kill="input_done"),
+        make_job(rng, 55, 16, 0x01000D0000),
     ]
     assert jobs[0]["c"] == 1 and jobs[0]["filler"] > 0
     assert jobs[1]["c"] == 3 and jobs[1]["filler"] > 0

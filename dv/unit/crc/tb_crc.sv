@@ -3,13 +3,19 @@ module tb_crc;
   import mh_pkg::*;
   import mh_crc_pkg::*;
 
-  localparam int MAX_JOBS = 8;
+  localparam int MAX_JOBS = 16;
   localparam int MAX_CBS = 4;
   localparam int MAX_WORDS = K_MAX / 16;
   localparam int MAX_BYTES = 4096;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int B_LATENCY = 12;
   localparam int KILL_WORD = 10;
+  localparam int KILL_INPUT = 1;
+  localparam int KILL_LAST_AW = 2;
+  localparam int KILL_LAST_W = 3;
+  localparam int KILL_INPUT_DONE = 4;
+  // a killed slot may still wait behind other jobs' bursts in the unit's queues
+  localparam int BUSY_SETTLE = 200;
   localparam int READY_PERCENT = 70;
   localparam int VALID_PERCENT = 85;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -58,6 +64,11 @@ module tb_crc;
   int n_results;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
+  int kill_q[$];
+  int kill_cycle[MAX_JOBS];
+  int kill_armed[MAX_JOBS];
+  int kill_clear[MAX_JOBS];
+  int kill_settle[MAX_JOBS];
   int cb_k[MAX_JOBS][MAX_CBS];
   int cb_ok[MAX_JOBS][MAX_CBS];
   int cb_zero[MAX_JOBS][MAX_CBS];
@@ -198,23 +209,34 @@ module tb_crc;
       r = feed_cb;
       w = feed_word;
       kill_valid <= 1'b0;
-      if (bits_valid && bits_ready && job_kill[j] != 0 && r == 1 && w == KILL_WORD) begin
+      if (bits_valid && bits_ready && job_kill[j] == KILL_INPUT && r == 1 && w == KILL_WORD) begin
         // the rest of a killed job never arrives
         kill_valid <= 1'b1;
         kill_slot  <= SLOT_W'(job_slot[j]);
+        kill_cycle[j] = cycle;
         j++;
         r = 0;
         w = 0;
-      end else if (bits_valid && bits_ready) begin
-        if (bits.last) begin
-          w = 0;
-          r++;
-          if (r == job_c[j]) begin
-            r = 0;
-            j++;
+      end else begin
+        if (bits_valid && bits_ready) begin
+          if (bits.last) begin
+            w = 0;
+            r++;
+            if (r == job_c[j]) begin
+              if (job_kill[j] == KILL_INPUT_DONE) kill_q.push_back(j);
+              r = 0;
+              j++;
+            end
+          end else begin
+            w++;
           end
-        end else begin
-          w++;
+        end
+        // kills from the bus side wait for a cycle free of input kills
+        if (kill_q.size() > 0) begin
+          kill_valid <= 1'b1;
+          kill_slot  <= SLOT_W'(job_slot[kill_q[0]]);
+          kill_cycle[kill_q[0]] = cycle;
+          void'(kill_q.pop_front());
         end
       end
       feed_job  <= j;
@@ -254,8 +276,22 @@ module tb_crc;
     w_ready  <= ($urandom_range(99) < READY_PERCENT);
   end
 
+  // the job's last burst: its address once shown, its data once complete
+  function automatic logic last_burst(input int j, input longint addr, input int beats);
+    return j >= 0 && addr + longint'(32 * beats) >= job_addr[j] + longint'(job_n_bytes[j]);
+  endfunction
+
   always @(posedge i_clk) begin
     int j;
+    if (i_rst_n && aw_valid) begin
+      j = job_of(longint'(aw_addr));
+      if (j >= 0 && job_kill[j] == KILL_LAST_AW && kill_armed[j] == 0 && last_burst(
+              j, longint'(aw_addr), int'(aw_len) + 1
+          )) begin
+        kill_armed[j] = 1;
+        kill_q.push_back(j);
+      end
+    end
     if (i_rst_n && aw_valid && aw_ready) begin
       j = job_of(longint'(aw_addr));
       if (j < 0) begin
@@ -295,6 +331,12 @@ module tb_crc;
         end
         if (w_beat == aw_beats_q[0]) begin
           j = aw_job_q[0];
+          if (j >= 0 && job_kill[j] == KILL_LAST_W && kill_armed[j] == 0 && last_burst(
+                  j, aw_addr_q[0], aw_beats_q[0]
+              )) begin
+            kill_armed[j] = 1;
+            kill_q.push_back(j);
+          end
           b_job_q.push_back(j);
           b_time_q.push_back(cycle + B_LATENCY);
           if (j >= 0 && job_bursts[j] == job_error_burst[j]) b_resp_q.push_back(RESP_SLVERR);
@@ -322,6 +364,36 @@ module tb_crc;
       void'(b_resp_q.pop_front());
     end else begin
       b_valid <= 1'b0;
+    end
+  end
+
+  // a slot is busy while its writes are outstanding, and a killed slot clears once they answer
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int j = 0; j < n_jobs; j++) begin
+        if (job_outstanding[j] != 0 && !busy[job_slot[j]]) begin
+          $display("ERROR: job %0d not busy with %0d writes outstanding", j, job_outstanding[j]);
+          errors++;
+        end
+        if (kill_cycle[j] >= 0 && kill_clear[j] == 0) begin
+          if (!busy[job_slot[j]]) begin
+            kill_clear[j] = 1;
+            $display("job %0d slot %0d: killed at cycle %0d, busy clear %0d cycles later", j,
+                     job_slot[j], kill_cycle[j], cycle - kill_cycle[j]);
+          end else if (job_outstanding[j] == 0 && cycle > kill_cycle[j] + 1 && !(aw_valid && job_of(
+                  longint'(aw_addr)
+              ) == j)) begin
+            kill_settle[j]++;
+            if (kill_settle[j] == BUSY_SETTLE) begin
+              $display("ERROR: job %0d busy %0d cycles after its last write answered", j,
+                       BUSY_SETTLE);
+              errors++;
+            end
+          end else begin
+            kill_settle[j] = 0;
+          end
+        end
+      end
     end
   end
 
@@ -368,6 +440,10 @@ module tb_crc;
       job_outstanding[j] = 0;
       job_bursts[j] = 0;
       job_done[j] = 0;
+      kill_cycle[j] = -1;
+      kill_armed[j] = 0;
+      kill_clear[j] = 0;
+      kill_settle[j] = 0;
     end
     read_jobs();
     i_rst_n = 1'b0;
@@ -395,6 +471,13 @@ module tb_crc;
     if (busy != '0) begin
       $display("ERROR: busy %h after the last result", busy);
       errors++;
+    end
+    for (int j = 0; j < n_jobs; j++) begin
+      if (job_kill[j] != 0 && (kill_cycle[j] < 0 || kill_clear[j] == 0)) begin
+        $display("ERROR: job %0d kill issued %0d, busy cleared %0d", j, kill_cycle[j] >= 0,
+                 kill_clear[j]);
+        errors++;
+      end
     end
     $display("%0d jobs, %0d results, %0d bytes, %0d errors", n_jobs, results_seen, written, errors);
     if (errors == 0 && n_jobs > 0) $display("TEST PASSED");

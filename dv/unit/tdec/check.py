@@ -61,7 +61,7 @@ def main():
     for block, fields in zip(blocks, lines):
         k = block["k"]
         name = block["name"]
-        if block["event"] != "none" or fields[0] in ("ERR", "KILL"):
+        if block["event"] in EXPECTED_LINE or fields[0] in ("ERR", "KILL"):
             expected = EXPECTED_LINE.get(block["event"])
             print("%-14s %5d %s" % (name, k, " ".join(fields)))
             if fields != expected:

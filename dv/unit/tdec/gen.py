@@ -22,7 +22,7 @@ LLR_MAX = 31
 SCALE_EIGHTHS = 6
 ITERATION_CAP = 6
 WATCHDOG = 0xFFFFF
-EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait"]
+EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait", "restart"]
 
 
 def block_size_index(k):
@@ -131,6 +131,18 @@ def main():
     blocks.append(make_block("long", 3136, 2, 0, 0, high, 18, early_stop=0))
     blocks.append(make_block("kill_wait", 528, 2, 1, 0, high, 19, event="kill_wait"))
     blocks.append(make_block("after_wait", 40, 1, 0, 8, high, 20))
+    # a partial load that is thrown away, then the block again with other values, while the
+    # decoder works on the other buffer
+    blocks.append(make_block("before_restart", 3136, 2, 1, 0, high, 21, early_stop=0))
+    blocks.append(make_block("restart", 1008, 2, 0, 0, high, 22, event="restart"))
+    blocks.append(make_block("restart_beat", 528, 2, 1, 0, high, 23, event="restart"))
+    blocks.append(make_block("restart_zero", 40, 1, 0, 8, high, 24, zero=True, event="restart"))
+    # first pass: soft values of another codeword, restart beat, beat taken in the restart cycle
+    first_pass = {
+        "restart": (make_block("first", 1008, 2, 0, 0, high, 32), 126, 0),
+        "restart_beat": (make_block("first", 528, 2, 1, 0, high, 33), 66, 1),
+        "restart_zero": (make_block("first", 40, 1, 0, 8, high, 34), 5, 1),
+    }
     for block in blocks:
         block["mode"] = "mid" if "_mid" in block["name"] else "high"
         block["reference"] = reference(block) if block["mode"] == "mid" else None
@@ -143,6 +155,17 @@ def main():
                 SCALE_EIGHTHS, b["watchdog"], EVENTS.index(b["event"])))
             l0, l1, l2 = b["llr"]
             for step in range(b["k"] + 4):
+                f.write("%d %d %d\n" % (l0[step] & 0x3F, l1[step] & 0x3F, l2[step] & 0x3F))
+    with open(os.path.join(out_dir, "tdec_first.txt"), "w") as f:
+        f.write("%d\n" % len(first_pass))
+        for index, b in enumerate(blocks):
+            if b["name"] not in first_pass:
+                continue
+            first, restart_beat, with_beat = first_pass[b["name"]]
+            f.write("%d %d %d\n" % (index, restart_beat, with_beat))
+            l0, l1, l2 = first["llr"]
+            assert any(first["llr"][d][:4 * restart_beat] != b["llr"][d][:4 * restart_beat] for d in range(3))
+            for step in range(4 * (restart_beat + 1)):
                 f.write("%d %d %d\n" % (l0[step] & 0x3F, l1[step] & 0x3F, l2[step] & 0x3F))
     with open(os.path.join(out_dir, "qpp.txt"), "w") as f:
         for k, f1, f2 in tables.qpp_table():

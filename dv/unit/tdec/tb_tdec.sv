@@ -13,6 +13,7 @@ module tb_tdec;
   localparam int EV_KILL = 4;
   localparam int EV_KILL_LOAD = 5;
   localparam int EV_KILL_WAIT = 6;
+  localparam int EV_RESTART = 7;
   localparam int KILL_AFTER = 300;
 
   logic                           i_clk;
@@ -21,6 +22,7 @@ module tb_tdec;
   // dut ports
   logic                           dec_valid;
   logic                           dec_ready;
+  logic                           dec_restart;
   cb_hdr_t                        dec_hdr;
   dec_beat_t                      dec_beat;
   logic         [    K_IDX_W-1:0] qpp_idx;
@@ -62,6 +64,9 @@ module tb_tdec;
   int                             blk_watchdog    [MAX_BLOCKS];
   int                             blk_event       [MAX_BLOCKS];
   logic         [      LLR_W-1:0] llr             [MAX_BLOCKS] [MAX_STEPS][3];
+  int                             restart_beat    [MAX_BLOCKS];
+  int                             restart_taken   [MAX_BLOCKS];
+  logic         [      LLR_W-1:0] first_llr       [MAX_BLOCKS] [MAX_STEPS][3];
   qpp_t                           qpp_table       [ N_K_SIZES];
 
   int                             cycle;
@@ -93,6 +98,7 @@ module tb_tdec;
       .o_dec_ready     (dec_ready),
       .i_dec_hdr       (dec_hdr),
       .i_dec           (dec_beat),
+      .i_dec_restart   (dec_restart),
       .o_qpp_idx       (qpp_idx),
       .i_qpp           (qpp),
       .i_dec_cfg       (dec_cfg),
@@ -145,6 +151,8 @@ module tb_tdec;
     int v0;
     int v1;
     int v2;
+    int count;
+    int index;
     fd = $fopen("qpp.txt", "r");
     if (fd == 0) $fatal(1, "TEST FAILED: no qpp.txt");
     for (int i = 0; i < N_K_SIZES; i++) begin
@@ -178,6 +186,22 @@ module tb_tdec;
       end
     end
     $fclose(fd);
+    fd = $fopen("tdec_first.txt", "r");
+    if (fd == 0) $fatal(1, "TEST FAILED: no tdec_first.txt");
+    void'($fscanf(fd, "%d", count));
+    for (int i = 0; i < count; i++) begin
+      void'($fscanf(fd, "%d %d %d", index, v0, v1));
+      if (blk_event[index] != EV_RESTART) $fatal(1, "TEST FAILED: block %0d has no restart", index);
+      restart_beat[index]  = v0;
+      restart_taken[index] = v1;
+      for (int s = 0; s < STEPS_PER_BEAT * (restart_beat[index] + 1); s++) begin
+        void'($fscanf(fd, "%d %d %d", v0, v1, v2));
+        first_llr[index][s][0] = LLR_W'(v0);
+        first_llr[index][s][1] = LLR_W'(v1);
+        first_llr[index][s][2] = LLR_W'(v2);
+      end
+    end
+    $fclose(fd);
   endtask
 
   // next block that reaches the decoder
@@ -189,8 +213,9 @@ module tb_tdec;
   endfunction
 
   // input feed with gaps, valid held until taken
-  int feed_block;
-  int feed_beat;
+  int   feed_block;
+  int   feed_beat;
+  logic feed_first;
 
   function automatic cb_hdr_t header_of(input int b);
     return
@@ -210,22 +235,42 @@ module tb_tdec;
     ;
   endfunction
 
+  // a restarted block is first fed from another codeword up to its restart beat
   always @(posedge i_clk) begin
-    int b;
-    int n;
+    int   b;
+    int   n;
+    logic first;
     if (!i_rst_n || !mats_valid) begin
       dec_valid <= 1'b0;
+      dec_restart <= 1'b0;
       feed_block <= 0;
       feed_beat <= 0;
+      feed_first <= (n_blocks > 0) && (blk_event[0] == EV_RESTART);
       inject_input <= 1'b0;
       load_kill_valid <= 1'b0;
     end else begin
       b = feed_block;
       n = feed_beat;
+      first = feed_first;
       inject_input <= 1'b0;
       load_kill_valid <= 1'b0;
-      if (dec_valid && dec_ready && blk_event[b] == EV_KILL_LOAD &&
-          n == (blk_k[b] + 4) / STEPS_PER_BEAT / 2) begin
+      dec_restart <= 1'b0;
+      if (dec_restart) begin
+        if ((dec_valid && dec_ready) != (restart_taken[b] != 0)) begin
+          $display("ERROR: block %0d restart cycle beat taken %0d, planned %0d", b,
+                   dec_valid && dec_ready, restart_taken[b]);
+          errors++;
+        end
+        if (u_dut.state_r == u_dut.S_IDLE || decode_block == b) begin
+          $display("ERROR: block %0d restarted while the decoder is not on another block", b);
+          errors++;
+        end
+        $display("block %0d restarted after %0d beats, beat taken %0d, decoding block %0d", b, n,
+                 dec_valid && dec_ready, decode_block);
+        first = 1'b0;
+        n = 0;
+      end else if (dec_valid && dec_ready && blk_event[b] == EV_KILL_LOAD &&
+                   n == (blk_k[b] + 4) / STEPS_PER_BEAT / 2) begin
         // the rest of a killed block never arrives
         load_kill_valid <= 1'b1;
         load_kill_slot  <= SLOT_W'(b);
@@ -233,6 +278,7 @@ module tb_tdec;
         $fwrite(fd_out, "%0d KILL\n", b);
         b++;
         n = 0;
+        first = (b < n_blocks) && (blk_event[b] == EV_RESTART);
       end else if (dec_valid && dec_ready) begin
         if (dec_beat.last) begin
           load_done[b] = cycle;
@@ -240,17 +286,32 @@ module tb_tdec;
           if (b + 1 < n_blocks && blk_event[b+1] == EV_PARITY_INPUT) inject_input <= 1'b1;
           b++;
           n = 0;
+          first = (b < n_blocks) && (blk_event[b] == EV_RESTART);
         end else begin
           n++;
         end
       end
       feed_block <= b;
       feed_beat  <= n;
-      if (b < n_blocks && (dec_valid && !dec_ready || $urandom_range(99) < VALID_PERCENT)) begin
+      feed_first <= first;
+      if (b < n_blocks && first && n == restart_beat[b]) begin
+        dec_restart <= 1'b1;
+        dec_valid   <= (restart_taken[b] != 0);
+        dec_hdr     <= header_of(b);
+        for (int j = 0; j < STEPS_PER_BEAT; j++) begin
+          for (int d = 0; d < 3; d++) dec_beat.llr[j][d] <= first_llr[b][STEPS_PER_BEAT*n+j][d];
+        end
+        dec_beat.last <= 1'b0;
+      end else if (b < n_blocks && (dec_valid && !dec_ready || $urandom_range(
+              99
+          ) < VALID_PERCENT)) begin
         dec_valid <= 1'b1;
         dec_hdr   <= header_of(b);
         for (int j = 0; j < STEPS_PER_BEAT; j++) begin
-          for (int d = 0; d < 3; d++) dec_beat.llr[j][d] <= llr[b][STEPS_PER_BEAT*n+j][d];
+          for (int d = 0; d < 3; d++) begin
+            dec_beat.llr[j][d] <= first ? first_llr[b][STEPS_PER_BEAT*n+j][d] :
+                llr[b][STEPS_PER_BEAT*n+j][d];
+          end
         end
         dec_beat.last <= (n == (blk_k[b] + 4) / STEPS_PER_BEAT - 1);
       end else begin
@@ -356,6 +417,8 @@ module tb_tdec;
       run_cycles[b] = 0;
       skip[b] = 0;
       load_done[b] = 0;
+      restart_beat[b] = 0;
+      restart_taken[b] = 0;
     end
     read_vectors();
     fd_out  = $fopen("tdec_out.txt", "w");
