@@ -115,8 +115,6 @@ module mh_harq
       .i_rel          (i_rel),
       .i_fetch_error  (fetch_failed_r),
       .i_write_error  (write_error_r),
-      .o_flags_valid  (o_flags_valid),
-      .o_flags        (o_flags),
       .o_acq_done     (acq_done),
       .o_acq_slot     (acq_slot),
       .i_mark_valid   (fetch_error_valid),
@@ -230,8 +228,53 @@ module mh_harq
     if (fetch_start) fetch_slot_r <= i_stg_hdr.slot;
   end
 
+  // error flags reach mh_ctl as they happen, one slot per cycle, and the
+  // slot stays busy until its report is out so the completion sees it
+  logic [N_JOB_SLOTS-1:0] report_fetch_r;
+  logic [N_JOB_SLOTS-1:0] report_write_r;
+  logic [N_JOB_SLOTS-1:0] report_any;
+  logic [SLOT_W-1:0] report_slot;
+  logic report_valid;
+
+  assign report_any = report_fetch_r | report_write_r;
+
   always_comb begin
-    o_busy = comb_busy;
+    report_valid = 1'b0;
+    report_slot  = '0;
+    for (int slot = N_JOB_SLOTS - 1; slot >= 0; slot--) begin
+      if (report_any[slot]) begin
+        report_valid = 1'b1;
+        report_slot  = SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_fetch_r <= '0;
+      report_write_r <= '0;
+      o_flags_valid  <= 1'b0;
+    end else begin
+      o_flags_valid <= report_valid;
+      if (report_valid) begin
+        report_fetch_r[report_slot] <= 1'b0;
+        report_write_r[report_slot] <= 1'b0;
+      end
+      if (fetch_error_valid) report_fetch_r[fetch_error_slot] <= 1'b1;
+      if (write_error_valid) report_write_r[write_error_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (report_valid) begin
+      o_flags.slot <= report_slot;
+      o_flags.fetch_error <= report_fetch_r[report_slot];
+      o_flags.write_error <= report_write_r[report_slot];
+    end
+  end
+
+  always_comb begin
+    o_busy = comb_busy | report_fetch_r | report_write_r;
     if (fetch_busy) o_busy[fetch_slot_r] = 1'b1;
   end
 

@@ -431,26 +431,40 @@ module tb_harq;
             ));
   endtask
 
+  // error flags are reported as they happen, no later than the cycle the
+  // slot's busy bit drops, so they are collected per slot and checked at release
+  bit flag_fetch_seen[N_JOB_SLOTS];
+  bit flag_write_seen[N_JOB_SLOTS];
+  logic [N_JOB_SLOTS-1:0] busy_q;
+
+  always @(posedge i_clk) begin
+    busy_q <= busy;
+    if (flags_valid) begin
+      check(busy_q[flags.slot] === 1'b1, $sformatf("flags of slot %0d after its busy bit dropped",
+                                                   flags.slot));
+      if (flags.fetch_error) flag_fetch_seen[flags.slot] = 1'b1;
+      if (flags.write_error) flag_write_seen[flags.slot] = 1'b1;
+    end
+  end
+
   task automatic release_proc(input int slot, input int proc, input bit invalidate,
                               input bit exp_fetch_error, input bit exp_write_error);
-    bit seen;
     while (busy[slot]) @(posedge i_clk);
+    @(posedge i_clk);
+    check(flag_fetch_seen[slot] == exp_fetch_error && flag_write_seen[slot] == exp_write_error,
+          $sformatf("flags of slot %0d", slot));
+    flag_fetch_seen[slot] = 1'b0;
+    flag_write_seen[slot] = 1'b0;
     rel_valid <= 1'b1;
     rel <= '{slot: SLOT_W'(slot), harq_proc: PROC_W'(proc), invalidate: invalidate};
     @(posedge i_clk);
     while (!rel_ready) @(posedge i_clk);
     rel_valid <= 1'b0;
-    seen = 0;
     repeat (4) begin
       @(posedge i_clk);
-      if (flags_valid && flags.slot == SLOT_W'(slot)) begin
-        seen = 1;
-        check(flags.fetch_error == exp_fetch_error && flags.write_error == exp_write_error,
-              $sformatf("flags of slot %0d", slot));
-      end
+      check(!(flags_valid && flags.slot == SLOT_W'(slot)), $sformatf(
+            "flags of slot %0d reported again at release", slot));
     end
-    check(seen == (exp_fetch_error || exp_write_error), $sformatf(
-          "flags reported for slot %0d", slot));
   endtask
 
   task automatic command(input int proc, input proc_cmd_e op, output proc_entry_t entry);
