@@ -29,6 +29,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mh.f --top-module mh_bdm $(TOP_PARAMS)
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mh.f --top-module mh_bdm -GENABLE_256QAM=0 -GENABLE_ENC=0
 	slang -q -f rtl/mh.f --top mh_bdm
+	slang -q -f rtl/mh.f --top mh_bdm -G ENABLE_256QAM=0 -G ENABLE_ENC=0
 
 elab:
 	yosys -q -s syn/elab.ys
