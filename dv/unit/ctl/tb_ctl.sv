@@ -242,6 +242,8 @@ module tb_ctl;
   } mem_op_t;
 
   mem_op_t read_q[$];
+  int error_read_cycles[$];
+  int error_reads_total = 0;
   mem_op_t write_b_q[$];
   logic [39:0] aw_q[$];
 
@@ -275,9 +277,13 @@ module tb_ctl;
         mem_op_t op;
         op = read_q.pop_front();
         r_valid <= 1'b1;
-        r_data <= mem.exists(op.addr[39:5]) ? mem[op.addr[39:5]] : '0;
-        r_resp <= op.resp;
-        r_last <= 1'b1;
+        r_data  <= mem.exists(op.addr[39:5]) ? mem[op.addr[39:5]] : '0;
+        r_resp  <= op.resp;
+        r_last  <= 1'b1;
+        if (op.resp != 2'b00) begin
+          error_read_cycles.push_back(cycle);
+          error_reads_total++;
+        end
         r_id <= 4'd0;
       end
 
@@ -320,8 +326,22 @@ module tb_ctl;
     end
   end
 
+  // DESC_ERROR cause pulses
+  int desc_error_irq_cycles[$];
+  int desc_error_irq_total = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && irq_cause[6]) begin
+      desc_error_irq_cycles.push_back(cycle);
+      desc_error_irq_total++;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // segmentation responder: LTE segmentation with Z = 6144, written from the air format
+
+  // when cleared the responder leaves the rate rule to mh_ctl, so the unit's own check decides
+  logic seg_rate_rule = 1'b1;
 
   function automatic int k_of(input int i);
     if (i < 60) return 40 + 8 * i;
@@ -374,15 +394,46 @@ module tb_ctl;
     s.e_small = 17'(qm * (gp / c));
     s.e_large = 17'(qm * ((gp + c - 1) / c));
     s.n_small = 6'(c - gamma);
-    legal = (c <= 32);
+    legal = (c <= 32) && (!seg_rate_rule || rate_margin(tb, qm, m) <= 0);
+    return s;
+  endfunction
+
+  // largest E_r - 96 (K_r + 4) over the code blocks, positive when the rate rule fails
+  function automatic int rate_margin(input int tb, input int qm, input int m);
+    int b;
+    int c;
+    int bp;
+    int kp;
+    int km;
+    int kpi;
+    int cm;
+    int gp;
+    int gamma;
+    int worst;
+    b   = tb + 24;
+    c   = (b <= 6144) ? 1 : (b + 6144 - 24 - 1) / (6144 - 24);
+    bp  = (c == 1) ? b : b + 24 * c;
+    kpi = 0;
+    while (kpi < 187 && c * k_of(kpi) < bp) kpi++;
+    kp = k_of(kpi);
+    km = (c == 1 || kpi == 0) ? 0 : k_of(kpi - 1);
+    cm = (c == 1) ? 0 : (c * kp - bp) / (kp - km);
+    gp = 144 * m;
+    gamma = gp % c;
+    worst = -(1 << 30);
     for (int r = 0; r < c; r++) begin
       int k;
       int e;
       k = (r < cm) ? km : kp;
       e = (r < c - gamma) ? qm * (gp / c) : qm * ((gp + c - 1) / c);
-      if (e > 96 * (k + 4)) legal = 1'b0;
+      if (e - 96 * (k + 4) > worst) worst = e - 96 * (k + 4);
     end
-    return s;
+    return worst;
+  endfunction
+
+  function automatic seg_t expect_seg(input desc_t d);
+    logic legal;
+    return segment(int'(d.tb_size), 2 + 2 * int'(d.modulation), int'(d.num_rb), legal);
   endfunction
 
   int seg_delay = 0;
@@ -488,6 +539,7 @@ module tb_ctl;
   // ---------------------------------------------------------------------------------------------
   // back-end stand-in: a dispatched job holds its slot for run_cycles, then reports its result
 
+  desc_t desc_by_proc[int];
   int run_cycles = 100;
   int busy_delay = 0;
   int busy_start[64];
@@ -546,8 +598,10 @@ module tb_ctl;
       // job fields against the posted descriptor, c_init from the seed table
       if (fe_job_valid && fe_job_ready && be_job_valid && be_job_ready) begin
         desc_t d;
+        seg_t  want_seg;
         field_checks++;
         d = desc_by_proc[int'(be_job.harq_proc)];
+        want_seg = expect_seg(d);
         if (fe_job.slot != be_job.slot || fe_job.carrier != d.carrier
             || fe_job.subframe != d.subframe || fe_job.modulation != mod_e'(d.modulation)
             || fe_job.rb_start != d.rb_start || fe_job.num_rb != d.num_rb
@@ -556,9 +610,8 @@ module tb_ctl;
           fail($sformatf("front-end job fields of process %0d", be_job.harq_proc));
         end
         if (be_job.rv != d.rv || be_job.tb_size != d.tb_size || be_job.num_rb != d.num_rb
-            || be_job.out_addr != {d.out_addr_hi, d.out_addr_lo} || be_job.seg.c != 6'd1
-            || be_job.seg.k_plus != 13'd1024 || be_job.harq_mode != HM_NEW
-            && !(d.harq_proc == 11'd1100)) begin
+            || be_job.out_addr != {d.out_addr_hi, d.out_addr_lo} || be_job.seg != want_seg
+            || be_job.harq_mode != HM_NEW && !(d.harq_proc == 11'd1100)) begin
           fail($sformatf("back-end job fields of process %0d", be_job.harq_proc));
         end
       end
@@ -619,10 +672,10 @@ module tb_ctl;
     logic done;
     logic retried;
     int slot;
+    int num_cb;
   } job_expect_t;
 
   job_expect_t expect_by_index[int];
-  desc_t desc_by_proc[int];
   int posted = 0;
   int completed = 0;
   int cpl_order[$];
@@ -674,6 +727,7 @@ module tb_ctl;
     e.cpl_cycle = 0;
     e.retried = 1'b0;
     e.slot = -1;
+    e.num_cb = int'(expect_seg(dd).c);
     if (expect_by_index.exists(int'(desc_prod)) && !expect_by_index[int'(desc_prod)].done) begin
       fail("descriptor index reused before completion");
     end
@@ -713,8 +767,9 @@ module tb_ctl;
         if (c.status != ST_DESC_ERROR && int'(c.harq_proc) != expect_by_index[idx].proc) begin
           fail($sformatf("index %0d: harq_proc %0d", idx, c.harq_proc));
         end
-        if (c.status == ST_OK && (c.cb_crc_ok != 32'h1 || c.num_cb != 8'd1
-            || c.max_iterations != 8'd3 || c.noise_var != 16'(100 + c.slot))) begin
+        if (c.status == ST_OK && (c.cb_crc_ok != 32'h1
+            || int'(c.num_cb) != expect_by_index[idx].num_cb || c.max_iterations != 8'd3
+            || c.noise_var != 16'(100 + c.slot))) begin
           fail($sformatf("index %0d: result fields", idx));
         end
         if (expect_retried.exists(idx) && c.flags.ring_retry != expect_retried[idx]) begin
@@ -773,6 +828,8 @@ module tb_ctl;
     fe_proc_order.delete();
     cpl_order.delete();
     read_error.delete();
+    error_read_cycles.delete();
+    desc_error_irq_cycles.delete();
     write_error.delete();
     writes_to.delete();
     posted = 0;
@@ -860,6 +917,8 @@ module tb_ctl;
     test_abort();
     test_kill_sources();
     test_desc_error();
+    test_rate_limit();
+    test_bad_before_admission();
     test_kill_64();
     test_results_and_flags();
     test_kill_at_dispatch();
@@ -869,6 +928,13 @@ module tb_ctl;
 
     $display("job field checks %0d", field_checks);
     if (field_checks < 50) fail("too few dispatched jobs checked field by field");
+    if (desc_error_irq_total != error_reads_total) begin
+      fail($sformatf(
+           "%0d DESC_ERROR causes for %0d failed descriptor reads",
+           desc_error_irq_total,
+           error_reads_total
+           ));
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
@@ -1160,16 +1226,131 @@ module tb_ctl;
     run_cycles = 100;
   endtask
 
+  // a failed read raises the DESC_ERROR cause once, whether admission is busy or idle
   task automatic test_desc_error();
+    int entry[2];
     $display("[%0d] descriptor read error", cycle);
     reset_dut(4, 4);
     read_error[(DESC_BASE+40'(1*32))>>5] = 1;
+    read_error[(DESC_BASE+40'(3*32))>>5] = 1;
     post(good(800, 0, 60, far_deadline()), ST_OK);
     post(good(801, 0, 60, far_deadline()), ST_DESC_ERROR);
     post(good(802, 0, 60, far_deadline()), ST_OK);
     subframe_ready(0, 60);
     wait_completed(3, 5000);
+    repeat (200) @(posedge i_clk);
+    if (dut.u_admit.state_r != 0) fail("admission not idle");
+    post(good(803, 0, 61, far_deadline()), ST_DESC_ERROR);
+    wait_completed(4, 5000);
+    repeat (50) @(posedge i_clk);
     if (acquires != 2) fail("acquire for a failed descriptor read");
+    entry = '{1, 3};
+    if (error_read_cycles.size() != 2 || desc_error_irq_cycles.size() != 2) begin
+      fail($sformatf(
+           "%0d DESC_ERROR causes for %0d failed reads, want 2 and 2",
+           desc_error_irq_cycles.size(),
+           error_read_cycles.size()
+           ));
+    end else begin
+      foreach (entry[k]) begin
+        if (desc_error_irq_cycles[k] <= error_read_cycles[k]
+            || desc_error_irq_cycles[k] > expect_by_index[entry[k]].cpl_cycle) begin
+          fail($sformatf(
+               "DESC_ERROR cause of entry %0d at %0d, read at %0d, completion at %0d",
+               entry[k],
+               desc_error_irq_cycles[k],
+               error_read_cycles[k],
+               expect_by_index[entry[k]].cpl_cycle
+               ));
+        end
+      end
+    end
+  endtask
+
+  // E_r at and just past 96 (K_r + 4), with the status taken from the rule; the second pass
+  // leaves the rule to mh_ctl alone
+  task automatic test_rate_limit();
+    int tb[9];
+    int modulation[9];
+    int num_rb[9];
+    int admitted;
+    $display("[%0d] rate limit", cycle);
+    tb = '{32, 24, 24, 872, 136, 16, 376, 120, 24};
+    modulation = '{0, 0, 3, 2, 1, 2, 2, 1, 2};
+    num_rb = '{20, 15, 4, 100, 27, 5, 45, 25, 6};
+    for (int pass = 0; pass < 2; pass++) begin
+      reset_dut(4, 4);
+      seg_rate_rule = (pass == 0);
+      admitted = 0;
+      foreach (tb[i]) begin
+        int margin;
+        int proc;
+        margin = rate_margin(tb[i], 2 + 2 * modulation[i], num_rb[i]);
+        // each case lies above 96 (K - 4) and at most 192 past 96 (K + 4)
+        if (margin <= -768 || margin > 192) begin
+          fail($sformatf("rate case %0d is %0d from the limit", i, margin));
+        end
+        if (margin <= 0) admitted++;
+        proc = 1700 + 20 * pass + i;
+        post(make_desc(
+             1,
+             1,
+             modulation[i],
+             0,
+             proc,
+             120,
+             0,
+             num_rb[i],
+             5,
+             3,
+             tb[i],
+             far_deadline(),
+             40'h30_0000_0000 + 40'(proc * 4096)
+             ), (margin <= 0) ? ST_OK : ST_ILLEGAL);
+      end
+      if (admitted != 5) fail($sformatf("%0d of 9 rate cases legal, want 5", admitted));
+      subframe_ready(1, 120);
+      wait_completed(9, 20000);
+      if (acquires != admitted) fail($sformatf("acquires %0d want %0d", acquires, admitted));
+      if (fe_order.size() != admitted) fail("rate case dispatch count");
+      seg_rate_rule = 1'b1;
+    end
+  endtask
+
+  task automatic bad_event(input int carrier, input int subframe);
+    sf_bad_carrier <= 2'(carrier);
+    sf_bad_subframe <= 10'(subframe);
+    sf_bad_valid <= 1'b1;
+    @(posedge i_clk);
+    sf_bad_valid <= 1'b0;
+  endtask
+
+  // a job admitted after its subframe was reported bad ends FRONT_END_ERROR without running
+  task automatic test_bad_before_admission();
+    $display("[%0d] bad subframe before admission", cycle);
+    reset_dut(4, 4);
+    // carrier 2: two newer ingress reports push subframe 40 out of the bad table, so only the
+    // re store's bad event still names it
+    bad_event(2, 40);
+    subframe_ready(2, 40, 1'b1);
+    bad_event(2, 41);
+    bad_event(2, 42);
+    // carrier 0: the ingress report alone
+    bad_event(0, 7);
+    repeat (10) @(posedge i_clk);
+    post(good(1800, 2, 40, far_deadline()), ST_FRONT_END_ERROR);
+    post(good(1801, 0, 7, far_deadline()), ST_FRONT_END_ERROR);
+    post(good(1802, 2, 43, far_deadline()), ST_OK);
+    wait_completed(2, 4000);
+    subframe_ready(2, 43);
+    wait_completed(3, 5000);
+    if (acquires != 3) fail($sformatf("acquires %0d want 3", acquires));
+    foreach (fe_proc_order[i]) begin
+      if (fe_proc_order[i] != 1802)
+        fail($sformatf("job %0d of a bad subframe dispatched", fe_proc_order[i]));
+    end
+    if (fe_proc_order.size() != 1) fail("good job not dispatched");
+    if (rel_invalidate[1800] != 1 || rel_invalidate[1801] != 1) fail("bad job not invalidated");
   endtask
 
   // 64 waiting jobs aborted at once, each completion within 4,000 cycles on a 120-cycle memory
