@@ -145,6 +145,7 @@ module tb_bus;
   end
 
   int w_beat = 0;
+  initial bvalid = 1'b0;
   logic [AXI_ID_W-1:0] b_pending[$];
   always @(posedge clk) begin
     if (!bvalid || bready) bvalid <= 1'b0;
@@ -285,6 +286,7 @@ module tb_bus;
     end
     if (!all_done) begin
       $display("TEST FAILED: watchdog, traffic incomplete");
+      for (int q = 0; q < N; q++) $display("requester %0d: %0d reads %0d writes", q, reads_done[q], writes_done[q]);
       errors++;
     end
     // write data landed where it was addressed, in order
