@@ -1,0 +1,296 @@
+module mh_tb_dram
+  import mh_pkg::*;
+  import mh_tb_pkg::*;
+(
+    input logic i_clk,
+    input logic i_flush,
+
+    input  logic [  AXI_ID_W-1:0] i_awid,
+    input  logic [AXI_ADDR_W-1:0] i_awaddr,
+    input  logic [           7:0] i_awlen,
+    input  logic                  i_awvalid,
+    output logic                  o_awready,
+    input  logic [AXI_DATA_W-1:0] i_wdata,
+    input  logic [AXI_STRB_W-1:0] i_wstrb,
+    input  logic                  i_wlast,
+    input  logic                  i_wvalid,
+    output logic                  o_wready,
+    output logic [  AXI_ID_W-1:0] o_bid,
+    output logic [           1:0] o_bresp,
+    output logic                  o_bvalid,
+    input  logic                  i_bready,
+    input  logic [  AXI_ID_W-1:0] i_arid,
+    input  logic [AXI_ADDR_W-1:0] i_araddr,
+    input  logic [           7:0] i_arlen,
+    input  logic                  i_arvalid,
+    output logic                  o_arready,
+    output logic [  AXI_ID_W-1:0] o_rid,
+    output logic [AXI_DATA_W-1:0] o_rdata,
+    output logic [           1:0] o_rresp,
+    output logic                  o_rlast,
+    output logic                  o_rvalid,
+    input  logic                  i_rready
+);
+
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int INDEX_W = AXI_ADDR_W - 5;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int                    len;
+    longint                due;
+    bit                    err;
+  } burst_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } wbeat_t;
+
+  // settings, written by the testbench before traffic
+  int latency = 120;
+  int backpressure = 0;
+  logic [AXI_ADDR_W-1:0] err_read_addr[$];
+  int err_read_left[$];
+  logic [AXI_ADDR_W-1:0] err_write_addr[$];
+  int err_write_left[$];
+
+  // memory, beats never written read back a pattern of their address
+  logic [AXI_DATA_W-1:0] mem[logic [INDEX_W-1:0]];
+
+  // traffic state
+  burst_t read_queue[$];
+  int read_beat = 0;
+  burst_t write_queue[$];
+  wbeat_t write_beats[$];
+  wbeat_t staged[$];
+  burst_t resp_queue[$];
+  longint cycle = 0;
+  longint first_request_cycle = -1;
+
+  // statistics
+  longint stat_read_bursts[N_REQUESTERS];
+  longint stat_read_beats[N_REQUESTERS];
+  longint stat_write_bursts[N_REQUESTERS];
+  longint stat_write_beats[N_REQUESTERS];
+  int stat_read_errors = 0;
+  int stat_write_errors = 0;
+  int stat_flushed = 0;
+  int stat_max_reads = 0;
+
+  initial begin
+    o_arready = 1'b0;
+    o_awready = 1'b0;
+    o_wready  = 1'b0;
+    o_rvalid  = 1'b0;
+    o_bvalid  = 1'b0;
+    for (int r = 0; r < N_REQUESTERS; r++) begin
+      stat_read_bursts[r]  = 0;
+      stat_read_beats[r]   = 0;
+      stat_write_bursts[r] = 0;
+      stat_write_beats[r]  = 0;
+    end
+  end
+
+  // backdoor
+  function automatic logic [AXI_DATA_W-1:0] fill(input logic [INDEX_W-1:0] index);
+    logic [AXI_DATA_W-1:0] beat;
+    for (int w = 0; w < 8; w++)
+    beat[32*w+:32] = 32'(index) * 32'h9E3779B1 ^ (32'hA5C30000 + 32'(w));
+    return beat;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] peek_beat(input logic [AXI_ADDR_W-1:0] addr);
+    logic [INDEX_W-1:0] index;
+    index = addr[AXI_ADDR_W-1:5];
+    return mem.exists(index) ? mem[index] : fill(index);
+  endfunction
+
+  function automatic void poke_beat(input logic [AXI_ADDR_W-1:0] addr,
+                                    input logic [AXI_DATA_W-1:0] data,
+                                    input logic [AXI_STRB_W-1:0] strb = '1);
+    logic [INDEX_W-1:0] index;
+    logic [AXI_DATA_W-1:0] beat;
+    index = addr[AXI_ADDR_W-1:5];
+    beat  = peek_beat(addr);
+    for (int b = 0; b < BEAT_BYTES; b++) if (strb[b]) beat[8*b+:8] = data[8*b+:8];
+    mem[index] = beat;
+  endfunction
+
+  function automatic logic [7:0] peek_byte(input logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_DATA_W-1:0] beat;
+    beat = peek_beat(addr);
+    return beat[8*addr[4:0]+:8];
+  endfunction
+
+  function automatic int load(input string path);
+    int fd;
+    int lines;
+    string line;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    lines = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %h", addr, data) != 2 || addr[4:0] != 0) begin
+        fail($sformatf("%s: unparsed line '%s'", path, line));
+        continue;
+      end
+      poke_beat(addr, data);
+      lines++;
+    end
+    $fclose(fd);
+    return lines;
+  endfunction
+
+  function automatic bit idle();
+    return read_queue.size() == 0 && write_queue.size() == 0 && write_beats.size() == 0 &&
+        resp_queue.size() == 0 && !o_rvalid && !o_bvalid;
+  endfunction
+
+  function automatic int outstanding();
+    return read_queue.size() + write_queue.size() + resp_queue.size();
+  endfunction
+
+  function automatic bit stall();
+    return backpressure > 0 && $urandom_range(99) < backpressure;
+  endfunction
+
+  function automatic bit hits(input logic [AXI_ADDR_W-1:0] start, input int len,
+                              input logic [AXI_ADDR_W-1:0] target);
+    return target >= start && target < start + AXI_ADDR_W'((len + 1) * BEAT_BYTES);
+  endfunction
+
+  // an injected error answers the first burst that covers the address, count times
+  function automatic bit take_error(input bit is_write, input logic [AXI_ADDR_W-1:0] start,
+                                    input int len);
+    if (is_write) begin
+      foreach (err_write_addr[i])
+      if (err_write_left[i] > 0 && hits(start, len, err_write_addr[i])) begin
+        err_write_left[i]--;
+        return 1'b1;
+      end
+    end else begin
+      foreach (err_read_addr[i])
+      if (err_read_left[i] > 0 && hits(start, len, err_read_addr[i])) begin
+        err_read_left[i]--;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge i_clk) begin
+    burst_t burst;
+    wbeat_t beat;
+    cycle++;
+
+    if (i_flush) begin
+      stat_flushed += outstanding();
+      read_queue.delete();
+      write_queue.delete();
+      write_beats.delete();
+      staged.delete();
+      resp_queue.delete();
+      read_beat = 0;
+      first_request_cycle = -1;
+      o_arready <= 1'b0;
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      o_rvalid  <= 1'b0;
+      o_bvalid  <= 1'b0;
+    end else begin
+      if (first_request_cycle < 0 && (i_arvalid || i_awvalid)) first_request_cycle = cycle;
+
+      // requests
+      if (i_arvalid && o_arready) begin
+        burst.id   = i_arid;
+        burst.addr = i_araddr;
+        burst.len  = int'(i_arlen);
+        burst.due  = cycle + longint'(latency);
+        burst.err  = take_error(1'b0, i_araddr, int'(i_arlen));
+        read_queue.push_back(burst);
+        stat_read_bursts[i_arid[AXI_ID_W-1-:2]]++;
+        if (read_queue.size() > stat_max_reads) stat_max_reads = read_queue.size();
+      end
+      if (i_awvalid && o_awready) begin
+        burst.id   = i_awid;
+        burst.addr = i_awaddr;
+        burst.len  = int'(i_awlen);
+        burst.due  = 0;
+        burst.err  = take_error(1'b1, i_awaddr, int'(i_awlen));
+        write_queue.push_back(burst);
+        stat_write_bursts[i_awid[AXI_ID_W-1-:2]]++;
+      end
+      if (i_wvalid && o_wready) begin
+        beat.data = i_wdata;
+        beat.strb = i_wstrb;
+        beat.last = i_wlast;
+        write_beats.push_back(beat);
+      end
+
+      // write data joins its burst in aw order, memory changes when the burst is complete
+      while (write_queue.size() > 0 && write_beats.size() > 0) begin
+        staged.push_back(write_beats.pop_front());
+        if (staged.size() == write_queue[0].len + 1) begin
+          burst = write_queue.pop_front();
+          stat_write_beats[burst.id[AXI_ID_W-1-:2]] += staged.size();
+          if (burst.err) stat_write_errors++;
+          else
+            foreach (staged[b])
+            poke_beat(burst.addr + AXI_ADDR_W'(b * BEAT_BYTES), staged[b].data, staged[b].strb);
+          staged.delete();
+          burst.due = cycle + longint'(latency);
+          resp_queue.push_back(burst);
+        end
+      end
+
+      // read data, in request order
+      if (o_rvalid && i_rready) begin
+        stat_read_beats[read_queue[0].id[AXI_ID_W-1-:2]]++;
+        if (read_beat == read_queue[0].len) begin
+          if (read_queue[0].err) stat_read_errors++;
+          void'(read_queue.pop_front());
+          read_beat = 0;
+        end else read_beat++;
+      end
+      if (!(o_rvalid && !i_rready)) begin
+        if (read_queue.size() > 0 && read_queue[0].due <= cycle && !stall()) begin
+          burst = read_queue[0];
+          o_rvalid <= 1'b1;
+          o_rid <= burst.id;
+          o_rlast <= read_beat == burst.len;
+          o_rresp <= burst.err ? RESP_SLVERR : RESP_OKAY;
+          o_rdata <= burst.err ? ~peek_beat(
+              burst.addr + AXI_ADDR_W'(read_beat * BEAT_BYTES)
+          ) : peek_beat(
+              burst.addr + AXI_ADDR_W'(read_beat * BEAT_BYTES)
+          );
+        end else o_rvalid <= 1'b0;
+      end
+
+      // write responses
+      if (o_bvalid && i_bready) void'(resp_queue.pop_front());
+      if (!(o_bvalid && !i_bready)) begin
+        if (resp_queue.size() > 0 && resp_queue[0].due <= cycle && !stall()) begin
+          o_bvalid <= 1'b1;
+          o_bid <= resp_queue[0].id;
+          o_bresp <= resp_queue[0].err ? RESP_SLVERR : RESP_OKAY;
+        end else o_bvalid <= 1'b0;
+      end
+
+      o_arready <= !stall();
+      o_awready <= !stall();
+      o_wready  <= !stall();
+    end
+  end
+
+endmodule

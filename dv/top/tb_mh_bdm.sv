@@ -1,0 +1,1514 @@
+module tb_mh_bdm;
+  import mh_pkg::*;
+  import mh_tb_pkg::*;
+
+  localparam int RING_ENTRY = 32;
+  localparam int AXIL_TIMEOUT = 2000;
+  localparam int INIT_TIMEOUT = 21000;
+  localparam int IDLE_TIMEOUT = 10000;
+  localparam int FIRST_ACCESS_LIMIT = 64;
+  localparam logic [255:0] POISON = {8{32'hC0DEDEAD}};
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int NO_COMPLETION = 255;
+
+  // settings
+  string case_dir = "case";
+  int sample_period = 13;
+  longint max_cycles = 2_000_000;
+  int dram_latency = 120;
+  int backpressure = 0;
+  longint reset_at = -1;
+  bit reset_when_busy = 1'b0;
+  int desc_log2 = 5;
+  int cpl_log2 = 3;
+  logic [AXI_ADDR_W-1:0] desc_base = 40'hF0_0000_0000;
+  logic [AXI_ADDR_W-1:0] cpl_base = 40'hF0_0010_0000;
+  int poll_interval = 2000;
+  int selftest = 0;
+  int seed = 1;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+  always @(posedge clk) tb_cycle++;
+
+  // host side of the ports
+  logic [N_CARRIERS-1:0] car_tvalid = '0;
+  logic [N_CARRIERS-1:0][31:0] car_tdata = '0;
+  logic [N_CARRIERS-1:0][TUSER_W-1:0] car_tuser = '0;
+  logic [AXIL_ADDR_W-1:0] axil_awaddr = '0;
+  logic axil_awvalid = 1'b0;
+  logic [AXIL_DATA_W-1:0] axil_wdata = '0;
+  logic [3:0] axil_wstrb = '0;
+  logic axil_wvalid = 1'b0;
+  logic axil_bready = 1'b0;
+  logic [AXIL_ADDR_W-1:0] axil_araddr = '0;
+  logic axil_arvalid = 1'b0;
+  logic axil_rready = 1'b0;
+
+  // block side of the ports, from the design or the stand-in
+  typedef struct packed {
+    logic [N_CARRIERS-1:0] car_tready;
+    logic axil_awready;
+    logic axil_wready;
+    logic [1:0] axil_bresp;
+    logic axil_bvalid;
+    logic axil_arready;
+    logic [AXIL_DATA_W-1:0] axil_rdata;
+    logic [1:0] axil_rresp;
+    logic axil_rvalid;
+    logic [AXI_ID_W-1:0] awid;
+    logic [AXI_ADDR_W-1:0] awaddr;
+    logic [7:0] awlen;
+    logic [2:0] awsize;
+    logic [1:0] awburst;
+    logic awvalid;
+    logic [AXI_DATA_W-1:0] wdata;
+    logic [AXI_STRB_W-1:0] wstrb;
+    logic wlast;
+    logic wvalid;
+    logic bready;
+    logic [AXI_ID_W-1:0] arid;
+    logic [AXI_ADDR_W-1:0] araddr;
+    logic [7:0] arlen;
+    logic [2:0] arsize;
+    logic [1:0] arburst;
+    logic arvalid;
+    logic rready;
+    logic irq;
+  } block_out_t;
+
+  block_out_t dut_out;
+  block_out_t standin_out;
+  block_out_t blk;
+  logic use_standin = 1'b0;
+  assign blk = use_standin ? standin_out : dut_out;
+
+  // memory side
+  logic axi_awready;
+  logic axi_wready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_bvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [AXI_DATA_W-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+
+  mh_bdm u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n && !use_standin),
+      .i_car_tvalid  (car_tvalid),
+      .o_car_tready  (dut_out.car_tready),
+      .i_car_tdata   (car_tdata),
+      .i_car_tuser   (car_tuser),
+      .i_axil_awaddr (axil_awaddr),
+      .i_axil_awvalid(axil_awvalid && !use_standin),
+      .o_axil_awready(dut_out.axil_awready),
+      .i_axil_wdata  (axil_wdata),
+      .i_axil_wstrb  (axil_wstrb),
+      .i_axil_wvalid (axil_wvalid && !use_standin),
+      .o_axil_wready (dut_out.axil_wready),
+      .o_axil_bresp  (dut_out.axil_bresp),
+      .o_axil_bvalid (dut_out.axil_bvalid),
+      .i_axil_bready (axil_bready),
+      .i_axil_araddr (axil_araddr),
+      .i_axil_arvalid(axil_arvalid && !use_standin),
+      .o_axil_arready(dut_out.axil_arready),
+      .o_axil_rdata  (dut_out.axil_rdata),
+      .o_axil_rresp  (dut_out.axil_rresp),
+      .o_axil_rvalid (dut_out.axil_rvalid),
+      .i_axil_rready (axil_rready),
+      .o_axi_awid    (dut_out.awid),
+      .o_axi_awaddr  (dut_out.awaddr),
+      .o_axi_awlen   (dut_out.awlen),
+      .o_axi_awsize  (dut_out.awsize),
+      .o_axi_awburst (dut_out.awburst),
+      .o_axi_awvalid (dut_out.awvalid),
+      .i_axi_awready (axi_awready && !use_standin),
+      .o_axi_wdata   (dut_out.wdata),
+      .o_axi_wstrb   (dut_out.wstrb),
+      .o_axi_wlast   (dut_out.wlast),
+      .o_axi_wvalid  (dut_out.wvalid),
+      .i_axi_wready  (axi_wready && !use_standin),
+      .i_axi_bid     (axi_bid),
+      .i_axi_bresp   (axi_bresp),
+      .i_axi_bvalid  (axi_bvalid && !use_standin),
+      .o_axi_bready  (dut_out.bready),
+      .o_axi_arid    (dut_out.arid),
+      .o_axi_araddr  (dut_out.araddr),
+      .o_axi_arlen   (dut_out.arlen),
+      .o_axi_arsize  (dut_out.arsize),
+      .o_axi_arburst (dut_out.arburst),
+      .o_axi_arvalid (dut_out.arvalid),
+      .i_axi_arready (axi_arready && !use_standin),
+      .i_axi_rid     (axi_rid),
+      .i_axi_rdata   (axi_rdata),
+      .i_axi_rresp   (axi_rresp),
+      .i_axi_rlast   (axi_rlast),
+      .i_axi_rvalid  (axi_rvalid && !use_standin),
+      .o_axi_rready  (dut_out.rready),
+      .o_irq         (dut_out.irq)
+  );
+
+  mh_tb_standin u_standin (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n && use_standin),
+      .i_car_tvalid  (car_tvalid),
+      .o_car_tready  (standin_out.car_tready),
+      .i_car_tdata   (car_tdata),
+      .i_car_tuser   (car_tuser),
+      .i_axil_awaddr (axil_awaddr),
+      .i_axil_awvalid(axil_awvalid && use_standin),
+      .o_axil_awready(standin_out.axil_awready),
+      .i_axil_wdata  (axil_wdata),
+      .i_axil_wstrb  (axil_wstrb),
+      .i_axil_wvalid (axil_wvalid && use_standin),
+      .o_axil_wready (standin_out.axil_wready),
+      .o_axil_bresp  (standin_out.axil_bresp),
+      .o_axil_bvalid (standin_out.axil_bvalid),
+      .i_axil_bready (axil_bready),
+      .i_axil_araddr (axil_araddr),
+      .i_axil_arvalid(axil_arvalid && use_standin),
+      .o_axil_arready(standin_out.axil_arready),
+      .o_axil_rdata  (standin_out.axil_rdata),
+      .o_axil_rresp  (standin_out.axil_rresp),
+      .o_axil_rvalid (standin_out.axil_rvalid),
+      .i_axil_rready (axil_rready),
+      .o_axi_awid    (standin_out.awid),
+      .o_axi_awaddr  (standin_out.awaddr),
+      .o_axi_awlen   (standin_out.awlen),
+      .o_axi_awsize  (standin_out.awsize),
+      .o_axi_awburst (standin_out.awburst),
+      .o_axi_awvalid (standin_out.awvalid),
+      .i_axi_awready (axi_awready && use_standin),
+      .o_axi_wdata   (standin_out.wdata),
+      .o_axi_wstrb   (standin_out.wstrb),
+      .o_axi_wlast   (standin_out.wlast),
+      .o_axi_wvalid  (standin_out.wvalid),
+      .i_axi_wready  (axi_wready && use_standin),
+      .i_axi_bid     (axi_bid),
+      .i_axi_bresp   (axi_bresp),
+      .i_axi_bvalid  (axi_bvalid && use_standin),
+      .o_axi_bready  (standin_out.bready),
+      .o_axi_arid    (standin_out.arid),
+      .o_axi_araddr  (standin_out.araddr),
+      .o_axi_arlen   (standin_out.arlen),
+      .o_axi_arsize  (standin_out.arsize),
+      .o_axi_arburst (standin_out.arburst),
+      .o_axi_arvalid (standin_out.arvalid),
+      .i_axi_arready (axi_arready && use_standin),
+      .i_axi_rid     (axi_rid),
+      .i_axi_rdata   (axi_rdata),
+      .i_axi_rresp   (axi_rresp),
+      .i_axi_rlast   (axi_rlast),
+      .i_axi_rvalid  (axi_rvalid && use_standin),
+      .o_axi_rready  (standin_out.rready),
+      .o_irq         (standin_out.irq)
+  );
+
+  mh_tb_dram u_dram (
+      .i_clk    (clk),
+      .i_flush  (!rst_n),
+      .i_awid   (blk.awid),
+      .i_awaddr (blk.awaddr),
+      .i_awlen  (blk.awlen),
+      .i_awvalid(blk.awvalid),
+      .o_awready(axi_awready),
+      .i_wdata  (blk.wdata),
+      .i_wstrb  (blk.wstrb),
+      .i_wlast  (blk.wlast),
+      .i_wvalid (blk.wvalid),
+      .o_wready (axi_wready),
+      .o_bid    (axi_bid),
+      .o_bresp  (axi_bresp),
+      .o_bvalid (axi_bvalid),
+      .i_bready (blk.bready),
+      .i_arid   (blk.arid),
+      .i_araddr (blk.araddr),
+      .i_arlen  (blk.arlen),
+      .i_arvalid(blk.arvalid),
+      .o_arready(axi_arready),
+      .o_rid    (axi_rid),
+      .o_rdata  (axi_rdata),
+      .o_rresp  (axi_rresp),
+      .o_rlast  (axi_rlast),
+      .o_rvalid (axi_rvalid),
+      .i_rready (blk.rready)
+  );
+
+  mh_tb_axi_check u_check (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_car_tready  (blk.car_tready),
+      .i_axil_awvalid(axil_awvalid),
+      .i_axil_awready(blk.axil_awready),
+      .i_axil_wvalid (axil_wvalid),
+      .i_axil_wready (blk.axil_wready),
+      .i_axil_bresp  (blk.axil_bresp),
+      .i_axil_bvalid (blk.axil_bvalid),
+      .i_axil_bready (axil_bready),
+      .i_axil_arvalid(axil_arvalid),
+      .i_axil_arready(blk.axil_arready),
+      .i_axil_rdata  (blk.axil_rdata),
+      .i_axil_rresp  (blk.axil_rresp),
+      .i_axil_rvalid (blk.axil_rvalid),
+      .i_axil_rready (axil_rready),
+      .i_awid        (blk.awid),
+      .i_awaddr      (blk.awaddr),
+      .i_awlen       (blk.awlen),
+      .i_awsize      (blk.awsize),
+      .i_awburst     (blk.awburst),
+      .i_awvalid     (blk.awvalid),
+      .i_awready     (axi_awready),
+      .i_wdata       (blk.wdata),
+      .i_wstrb       (blk.wstrb),
+      .i_wlast       (blk.wlast),
+      .i_wvalid      (blk.wvalid),
+      .i_wready      (axi_wready),
+      .i_bid         (axi_bid),
+      .i_bresp       (axi_bresp),
+      .i_bvalid      (axi_bvalid),
+      .i_bready      (blk.bready),
+      .i_arid        (blk.arid),
+      .i_araddr      (blk.araddr),
+      .i_arlen       (blk.arlen),
+      .i_arsize      (blk.arsize),
+      .i_arburst     (blk.arburst),
+      .i_arvalid     (blk.arvalid),
+      .i_arready     (axi_arready),
+      .i_rid         (axi_rid),
+      .i_rdata       (axi_rdata),
+      .i_rresp       (axi_rresp),
+      .i_rlast       (axi_rlast),
+      .i_rvalid      (axi_rvalid),
+      .i_rready      (blk.rready)
+  );
+
+  // case contents
+  typedef struct {
+    int after_cpl;
+    int after_sf;
+    longint deadline_rel;
+    logic [255:0] beat;
+  } desc_line_t;
+
+  typedef struct {
+    int status;
+    logic [31:0] flags_mask;
+    logic [31:0] flags;
+    int num_cb;
+    logic [31:0] cb_crc_ok;
+    int out_bytes;
+  } expect_line_t;
+
+  desc_line_t descs[$];
+  expect_line_t expects[$];
+  logic [7:0] out_bytes[int][$];
+  logic [42:0] samples[N_CARRIERS][$];
+
+  // run state
+  int completed[$];
+  int completed_total = 0;
+  int expected_total = 0;
+  bit posted[int];
+  int epoch_completions = 0;
+  int epoch_crc_fail = 0;
+  int status_histogram[16] = '{default: 0};
+  int index_line[int];
+  logic [7:0] tail_snapshot[int][$];
+  int desc_prod = 0;
+  int desc_cons_seen = 0;
+  int cpl_cons = 0;
+  int markers[N_CARRIERS];
+  bit muted[N_CARRIERS] = '{default: 1'b0};
+  string actions[$];
+  int next_action = 0;
+  bit carriers_run = 1'b0;
+  bit reset_kick[N_CARRIERS];
+  bit axil_read_busy = 1'b0;
+  bit axil_write_busy = 1'b0;
+  int iter_cap = 6;
+  int irq_enable_mask = 0;
+  bit check_cpl_irq = 1'b0;
+  logic [31:0] last_finish = 0;
+  bit have_finish = 1'b0;
+  bit reset_fired = 1'b0;
+  bit reset_due = 1'b0;
+  int reset_outstanding = 0;
+  int halts = 0;
+  longint axil_reads = 0;
+  longint axil_writes = 0;
+
+  function automatic bit stall();
+    return backpressure > 0 && $urandom_range(99) < backpressure;
+  endfunction
+
+  // axi4-lite host
+  task automatic axil_read_at(input logic [15:0] addr, output logic [31:0] data,
+                              output longint ar_cycle);
+    longint start;
+    data = '0;
+    ar_cycle = -1;
+    while (axil_read_busy) @(posedge clk);
+    axil_read_busy = 1'b1;
+    axil_araddr  <= addr;
+    axil_arvalid <= 1'b1;
+    start = tb_cycle;
+    do begin
+      @(posedge clk);
+      if (tb_cycle - start > AXIL_TIMEOUT) begin
+        fail($sformatf("AXI4-Lite read of %h not accepted", addr));
+        axil_arvalid <= 1'b0;
+        axil_read_busy = 1'b0;
+        return;
+      end
+    end while (!blk.axil_arready);
+    ar_cycle = tb_cycle;
+    axil_arvalid <= 1'b0;
+    axil_rready  <= !stall();
+    do begin
+      @(posedge clk);
+      if (tb_cycle - start > AXIL_TIMEOUT) begin
+        fail($sformatf("AXI4-Lite read of %h got no response", addr));
+        axil_rready <= 1'b0;
+        axil_read_busy = 1'b0;
+        return;
+      end
+      if (!(blk.axil_rvalid && axil_rready)) axil_rready <= !stall();
+    end while (!(blk.axil_rvalid && axil_rready));
+    axil_rready <= 1'b0;
+    data = blk.axil_rdata;
+    if (blk.axil_rresp != RESP_OKAY)
+      fail($sformatf("AXI4-Lite read of %h answered %0d", addr, blk.axil_rresp));
+    axil_reads++;
+    axil_read_busy = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data);
+    longint ar_cycle;
+    axil_read_at(addr, data, ar_cycle);
+  endtask
+
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data);
+    longint start;
+    bit aw_done;
+    bit w_done;
+    while (axil_write_busy) @(posedge clk);
+    axil_write_busy = 1'b1;
+    start = tb_cycle;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    axil_awaddr  <= addr;
+    axil_wdata   <= data;
+    axil_wstrb   <= 4'hF;
+
+    // address and data start independently under backpressure
+    axil_awvalid <= !stall();
+    axil_wvalid  <= !stall();
+    do begin
+      @(posedge clk);
+      if (tb_cycle - start > AXIL_TIMEOUT) begin
+        fail($sformatf("AXI4-Lite write of %h not accepted", addr));
+        axil_awvalid <= 1'b0;
+        axil_wvalid  <= 1'b0;
+        axil_write_busy = 1'b0;
+        return;
+      end
+      if (axil_awvalid && blk.axil_awready) aw_done = 1'b1;
+      if (axil_wvalid && blk.axil_wready) w_done = 1'b1;
+      axil_awvalid <= !aw_done && (axil_awvalid || !stall());
+      axil_wvalid  <= !w_done && (axil_wvalid || !stall());
+    end while (!(aw_done && w_done));
+
+    axil_bready <= !stall();
+    do begin
+      @(posedge clk);
+      if (tb_cycle - start > AXIL_TIMEOUT) begin
+        fail($sformatf("AXI4-Lite write of %h got no response", addr));
+        axil_bready <= 1'b0;
+        axil_write_busy = 1'b0;
+        return;
+      end
+      if (!(blk.axil_bvalid && axil_bready)) axil_bready <= !stall();
+    end while (!(blk.axil_bvalid && axil_bready));
+    axil_bready <= 1'b0;
+    if (blk.axil_bresp != RESP_OKAY)
+      fail($sformatf("AXI4-Lite write of %h answered %0d", addr, blk.axil_bresp));
+    axil_writes++;
+    axil_write_busy = 1'b0;
+  endtask
+
+  task automatic reg_read(input string name, input int index, output logic [31:0] data);
+    axil_read(reg_addr(name, index), data);
+  endtask
+
+  task automatic reg_write(input string name, input int index, input logic [31:0] data);
+    axil_write(reg_addr(name, index), data);
+  endtask
+
+  // write, then compare the read-back bits the header marks as read-write
+  task automatic reg_write_check(input string name, input int index, input logic [31:0] data);
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] expected;
+    reg_write(name, index, data);
+    mask = 32'(mh_reg_rw_mask(name));
+    if (mask == 0) return;
+    reg_read(name, index, value);
+    expected = 32'(mh_reg_expect(name, data));
+    if ((value & mask) != expected)
+      fail($sformatf(
+           "%s[%0d] wrote %h, read back %h, expected %h under mask %h",
+           name,
+           index,
+           data,
+           value,
+           expected,
+           mask
+           ));
+  endtask
+
+  // case files
+  function automatic bit read_lines(input string path, inout string lines[$], input bit needed);
+    int fd;
+    string line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      if (needed) fail($sformatf("cannot open %s", path));
+      return 1'b0;
+    end
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      while (line.len() > 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == 8'd13))
+      line = line.substr(0, line.len() - 2);
+      if (line.len() == 0 || line[0] == "#") continue;
+      lines.push_back(line);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic void split(input string line, output string tokens[$]);
+    string token;
+    token = "";
+    tokens.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t") begin
+        if (token.len() > 0) tokens.push_back(token);
+        token = "";
+      end else token = {token, string'(line[i])};
+    end
+    if (token.len() > 0) tokens.push_back(token);
+  endfunction
+
+  // wider than string::atohex
+  function automatic bit parse_hex(input string text, output logic [63:0] value);
+    value = '0;
+    if (text.len() == 0 || text.len() > 16) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte ch;
+      ch = text[i];
+      if (ch >= "0" && ch <= "9") value = {value[59:0], 4'(ch - "0")};
+      else if (ch >= "a" && ch <= "f") value = {value[59:0], 4'(ch - "a" + 10)};
+      else if (ch >= "A" && ch <= "F") value = {value[59:0], 4'(ch - "A" + 10)};
+      else return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit parse_dec(input string text, output longint value);
+    value = 0;
+    if (text.len() == 0) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] < "0" || text[i] > "9") return 1'b0;
+      value = value * 10 + longint'(text[i] - "0");
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void load_params();
+    int read_error_count = 0;
+    int write_error_count = 0;
+    string lines[$];
+    string tokens[$];
+    longint number;
+    logic [63:0] addr;
+    longint count;
+    bit ok;
+    if (!read_lines({case_dir, "/params.txt"}, lines, 1'b0)) return;
+    foreach (lines[i]) begin
+      split(lines[i], tokens);
+      ok = tokens.size() >= 2;
+      if (ok && tokens[0] == "CASE_NOTE") begin
+        note({"case: ", lines[i].substr(10, lines[i].len() - 1)});
+        continue;
+      end
+      if (ok && (tokens[0] == "ERR_READ_ADDR" || tokens[0] == "ERR_WRITE_ADDR" ||
+                 tokens[0] == "DESC_BASE" || tokens[0] == "CPL_BASE")) begin
+        count = 1;
+        // a call with output arguments inside a short-circuit expression clobbers them
+        ok = parse_hex(tokens[1], addr);
+        if (tokens.size() > 2) begin
+          if (!parse_dec(tokens[2], count)) ok = 1'b0;
+        end
+        if (!ok);
+        else if (tokens[0] == "DESC_BASE") desc_base = AXI_ADDR_W'(addr);
+        else if (tokens[0] == "CPL_BASE") cpl_base = AXI_ADDR_W'(addr);
+        else if (tokens[0] == "ERR_READ_ADDR") begin
+          u_dram.err_read_addr.push_back(AXI_ADDR_W'(addr));
+          u_dram.err_read_left.push_back(int'(count));
+        end else begin
+          u_dram.err_write_addr.push_back(AXI_ADDR_W'(addr));
+          u_dram.err_write_left.push_back(int'(count));
+        end
+      end else if (ok) begin
+        ok = parse_dec(tokens[1], number);
+        if (tokens.size() != 2) ok = 1'b0;
+        if (!ok);
+        else if (tokens[0] == "SAMPLE_PERIOD") sample_period = int'(number);
+        else if (tokens[0] == "MAX_CYCLES") max_cycles = number;
+        else if (tokens[0] == "DRAM_LATENCY") dram_latency = int'(number);
+        else if (tokens[0] == "BACKPRESSURE") backpressure = int'(number);
+        else if (tokens[0] == "RESET_AT_CYCLE") reset_at = number;
+        else if (tokens[0] == "RESET_WHEN_BUSY") reset_when_busy = number != 0;
+        else if (tokens[0] == "DESC_LOG2") desc_log2 = int'(number);
+        else if (tokens[0] == "CPL_LOG2") cpl_log2 = int'(number);
+        else if (tokens[0] == "ERR_READ_COUNT") read_error_count = int'(number);
+        else if (tokens[0] == "ERR_WRITE_COUNT") write_error_count = int'(number);
+        else if (tokens[0] == "CAR_MUTE" && number < N_CARRIERS) muted[number] = 1'b1;
+        else ok = 1'b0;
+      end
+      if (!ok) fail($sformatf("params.txt: unparsed line '%s'", lines[i]));
+    end
+
+    // a count line applies to every error address of its direction
+    if (read_error_count > 0)
+      foreach (u_dram.err_read_left[i]) u_dram.err_read_left[i] = read_error_count;
+    if (write_error_count > 0)
+      foreach (u_dram.err_write_left[i]) u_dram.err_write_left[i] = write_error_count;
+  endfunction
+
+  function automatic void load_case();
+    string lines[$];
+    string path;
+    int words[8];
+    int fields;
+    int byte_value;
+    desc_line_t d;
+    expect_line_t e;
+    string elines[$];
+    int fd;
+
+    void'(read_lines({case_dir, "/descs.txt"}, lines, 1'b1));
+    foreach (lines[i]) begin
+      fields = $sscanf(
+          lines[i],
+          "%d %d %d %h %h %h %h %h %h %h %h",
+          d.after_cpl,
+          d.after_sf,
+          d.deadline_rel,
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          words[4],
+          words[5],
+          words[6],
+          words[7]
+      );
+      if (fields != 11) begin
+        fail($sformatf("descs.txt: unparsed line '%s'", lines[i]));
+        continue;
+      end
+      for (int w = 0; w < 8; w++) d.beat[32*w+:32] = words[w];
+      descs.push_back(d);
+    end
+
+    void'(read_lines({case_dir, "/actions.txt"}, actions, 1'b0));
+
+    void'(read_lines({case_dir, "/expect.txt"}, elines, 1'b1));
+    foreach (elines[i]) begin
+      fields = $sscanf(
+          elines[i],
+          "%d %h %h %d %h %d",
+          e.status,
+          e.flags_mask,
+          e.flags,
+          e.num_cb,
+          e.cb_crc_ok,
+          e.out_bytes
+      );
+      if (fields != 6) begin
+        fail($sformatf("expect.txt: unparsed line '%s'", elines[i]));
+        continue;
+      end
+      expects.push_back(e);
+      if (e.status != NO_COMPLETION) expected_total++;
+      if (e.out_bytes > 0) begin
+        string blines[$];
+        path = $sformatf("%s/out%0d.txt", case_dir, i);
+        void'(read_lines(path, blines, 1'b1));
+        if (blines.size() != e.out_bytes)
+          fail($sformatf("%s holds %0d bytes, expect.txt says %0d", path, blines.size(), e.out_bytes
+               ));
+        foreach (blines[b]) begin
+          if ($sscanf(blines[b], "%h", byte_value) != 1)
+            fail($sformatf("%s: unparsed line '%s'", path, blines[b]));
+          out_bytes[i].push_back(8'(byte_value));
+        end
+      end
+    end
+    if (expects.size() != descs.size())
+      fail($sformatf("expect.txt has %0d lines for %0d descriptors", expects.size(), descs.size()));
+    if (descs.size() == 0) fail("descs.txt holds no descriptor");
+
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      logic [31:0] tdata;
+      logic [TUSER_W-1:0] tuser;
+      string sline;
+      path = $sformatf("%s/carrier%0d.txt", case_dir, c);
+      fd   = $fopen(path, "r");
+      if (fd == 0) continue;
+      while ($fgets(
+          sline, fd
+      ) > 0) begin
+        if (sline.len() < 2 || sline[0] == "#") continue;
+        if ($sscanf(sline, "%h %h", tdata, tuser) != 2) begin
+          fail($sformatf("%s: unparsed line '%s'", path, sline));
+          continue;
+        end
+        samples[c].push_back({tuser, tdata});
+      end
+      $fclose(fd);
+      note($sformatf("carrier %0d: %0d samples", c, samples[c].size()));
+    end
+
+    fd = $fopen({case_dir, "/dram.txt"}, "r");
+    if (fd != 0) $fclose(fd);
+    if (fd != 0) note($sformatf("dram.txt: %0d beats", u_dram.load({case_dir, "/dram.txt"})));
+  endfunction
+
+  // carriers deliver one sample each sample_period cycles and hold it while not ready
+  task automatic carrier_driver(input int c);
+    int index;
+    bit filler;
+    index = 0;
+    forever begin
+      filler = 1'b0;
+      if (carriers_run && index < samples[c].size()) begin
+        car_tdata[c] <= muted[c] ? '0 : samples[c][index][31:0];
+        car_tuser[c] <= samples[c][index][42:32];
+      end else if (reset_kick[c]) begin
+        filler = 1'b1;
+        car_tdata[c] <= '0;
+        car_tuser[c] <= '0;
+      end else begin
+        @(posedge clk);
+        continue;
+      end
+      car_tvalid[c] <= 1'b1;
+      do @(posedge clk); while (!blk.car_tready[c]);
+      car_tvalid[c] <= 1'b0;
+      reset_kick[c] = 1'b0;
+      if (!filler) begin
+        if (samples[c][index][32]) markers[c]++;
+        index++;
+      end
+      repeat (sample_period - 1) @(posedge clk);
+    end
+  endtask
+
+  // reset values and build parameters
+  task automatic check_reset_values(input bit after_traffic);
+    string names[$] = '{
+        "ID",
+        "CTRL",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "DESC_BASE_LO",
+        "DESC_BASE_HI",
+        "DESC_SIZE",
+        "DESC_PROD",
+        "DESC_CONS",
+        "CPL_BASE_LO",
+        "CPL_BASE_HI",
+        "CPL_SIZE",
+        "CPL_PROD",
+        "CPL_CONS",
+        "HARQ_BASE_LO",
+        "HARQ_BASE_HI",
+        "HARQ_STRIDE",
+        "HARQ_SIZE",
+        "PROC_STATUS",
+        "PROC_TB_SIZE",
+        "DEC_CTRL",
+        "DEC_WATCHDOG",
+        "PARITY_INJECT",
+        "CAR_CTRL",
+        "CAR_CP",
+        "CAR_TOFF",
+        "CAR_NCO",
+        "CAR_GAP",
+        "CAR_STATUS",
+        "CAR_SUBFRAME",
+        "STAT_JOBS",
+        "STAT_CRC_FAIL",
+        "STAT_KILLED",
+        "STAT_CB",
+        "CRC_POLY_A",
+        "CRC_POLY_B"
+    };
+    logic [15:0] unmapped[3] = '{16'h001C, 16'h004C, 16'h0FFC};
+    logic [31:0] value;
+    int reset_value;
+    foreach (names[i]) begin
+      // carriers still run after a reset in traffic, and whether a disabled lane loads
+      // CAR_SUBFRAME from their markers is left open
+      if (after_traffic && (names[i] == "IRQ_ENABLE" || names[i] == "CAR_SUBFRAME")) continue;
+      for (int index = 0; index < mh_reg_count(names[i]); index++) begin
+        if (mh_reg_reset(names[i], reset_value) != 1) begin
+          fail($sformatf("register header gives no reset value for %s", names[i]));
+          break;
+        end
+        reg_read(names[i], index, value);
+        if (value != 32'(reset_value))
+          fail($sformatf(
+               "%s[%0d] after reset reads %h, expected %h", names[i], index, value, reset_value));
+      end
+    end
+
+    reg_read("STATUS", 0, value);
+    if (mh_field_get("STATUS_CPL_HALTED", value) != 0) fail("STATUS.CPL_HALTED set after reset");
+
+    reg_read("BUILD", 0, value);
+    if (mh_field_get(
+            "BUILD_ENABLE_256QAM", value
+        ) != 1 || mh_field_get(
+            "BUILD_ENABLE_ENC", value
+        ) != 1 || mh_field_get(
+            "BUILD_N_ENGINES", value
+        ) != N_ENGINES || mh_field_get(
+            "BUILD_LOG2_N_PROCESSES", value
+        ) != $clog2(
+            N_PROCESSES
+        ) || mh_field_get(
+            "BUILD_N_JOB_SLOTS", value
+        ) != N_JOB_SLOTS)
+      fail($sformatf("BUILD reads %h, not the default build", value));
+
+    // unmapped addresses read 0
+    foreach (unmapped[i]) begin
+      axil_read(unmapped[i], value);
+      if (value != 0) fail($sformatf("unmapped address %h reads %h", unmapped[i], value));
+    end
+  endtask
+
+  // no master request may appear before the block reports INIT_DONE
+  task automatic wait_init_done();
+    logic [31:0] value;
+    longint ar_cycle;
+    longint start;
+    start = tb_cycle;
+    forever begin
+      axil_read_at(reg_addr("STATUS"), value, ar_cycle);
+      if (mh_field_get("STATUS_INIT_DONE", value) == 1) break;
+      if (u_dram.first_request_cycle >= 0 && u_dram.first_request_cycle + 1 < ar_cycle) begin
+        fail($sformatf("master request at cycle %0d before INIT_DONE", u_dram.first_request_cycle));
+        return;
+      end
+      if (tb_cycle - start > INIT_TIMEOUT) begin
+        fail($sformatf("STATUS.INIT_DONE not set %0d cycles after reset", INIT_TIMEOUT));
+        return;
+      end
+      repeat (32) @(posedge clk);
+    end
+    note($sformatf("INIT_DONE %0d cycles after reset", tb_cycle - start));
+  endtask
+
+  task automatic apply_setup();
+    string lines[$];
+    string op;
+    string name;
+    int index;
+    logic [31:0] value;
+    void'(read_lines({case_dir, "/setup.txt"}, lines, 1'b1));
+    foreach (lines[i]) begin
+      if ($sscanf(lines[i], "%s %s %h %h", op, name, index, value) != 4 || op != "W") begin
+        fail($sformatf("setup.txt: unparsed line '%s'", lines[i]));
+        continue;
+      end
+      if (mh_reg_addr(name, index) < 0) begin
+        fail($sformatf("setup.txt: register %s[%0d] unknown to the register header", name, index));
+        continue;
+      end
+      reg_write_check(name, index, value);
+      if (name == "DEC_CTRL") iter_cap = mh_reg_expect("DEC_CTRL", value) & 32'hF;
+    end
+    note($sformatf("setup: %0d register writes", lines.size()));
+  endtask
+
+  task automatic start_rings();
+    desc_prod = 0;
+    desc_cons_seen = 0;
+    cpl_cons = 0;
+    have_finish = 1'b0;
+    index_line.delete();
+    for (int e = 0; e < (1 << cpl_log2); e++)
+      u_dram.poke_beat(cpl_base + AXI_ADDR_W'(e * RING_ENTRY), POISON);
+    reg_write_check("DESC_BASE_LO", 0, desc_base[31:0]);
+    reg_write_check("DESC_BASE_HI", 0, 32'(desc_base[39:32]));
+    reg_write_check("DESC_SIZE", 0, desc_log2);
+    reg_write_check("CPL_BASE_LO", 0, cpl_base[31:0]);
+    reg_write_check("CPL_BASE_HI", 0, 32'(cpl_base[39:32]));
+    reg_write_check("CPL_SIZE", 0, cpl_log2);
+    irq_enable_mask = mh_const("IRQ_ALL_MASK");
+    reg_write_check("IRQ_ENABLE", 0, irq_enable_mask);
+    reg_write_check("CTRL", 0, mh_field_put("CTRL_ENABLE", 1));
+  endtask
+
+  function automatic bit is_done(input int line);
+    foreach (completed[i]) if (completed[i] == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // jobs in flight at a reset end without a completion, and the host posts them again unless
+  // the case expects none
+  function automatic void forget_lost_jobs();
+    foreach (index_line[index])
+    if (expects[index_line[index]].status != NO_COMPLETION) begin
+      posted.delete(index_line[index]);
+      note($sformatf(
+           "descriptor %0d was in flight at the reset and will be posted again", index_line[index]
+           ));
+    end
+    index_line.delete();
+  endfunction
+
+  // host actions, in file order, each once its trigger holds
+  task automatic run_actions();
+    string tokens[$];
+    longint after_cpl;
+    longint after_sf;
+    longint after_cycles;
+    longint pause;
+    bit parsed;
+    int index;
+    logic [31:0] value;
+    while (next_action < actions.size()) begin
+      split(actions[next_action], tokens);
+      parsed = tokens.size() >= 5;
+      if (parsed) begin
+        if (!parse_dec(tokens[0], after_cpl)) parsed = 1'b0;
+        if (!parse_dec(tokens[1], after_sf)) parsed = 1'b0;
+        if (!parse_dec(tokens[2], after_cycles)) parsed = 1'b0;
+      end
+      if (!parsed) begin
+        fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
+        return;
+      end
+      while (completed_total < after_cpl || markers[0] < after_sf || tb_cycle < after_cycles)
+      @(posedge clk);
+      if (tokens[3] == "W" && tokens.size() == 7 && $sscanf(
+              {tokens[5], " ", tokens[6]}, "%h %h", index, value
+          ) == 2) begin
+        if (mh_reg_addr(tokens[4], index) < 0)
+          fail($sformatf(
+               "actions.txt: register %s[%0d] unknown to the register header", tokens[4], index));
+        else begin
+          note($sformatf("action: %s[%0d] = %h", tokens[4], index, value));
+          reg_write(tokens[4], index, value);
+          if (tokens[4] == "IRQ_ENABLE") irq_enable_mask = mh_reg_expect("IRQ_ENABLE", value);
+          if (tokens[4] == "DEC_CTRL") iter_cap = mh_reg_expect("DEC_CTRL", value) & 32'hF;
+        end
+      end else if (tokens[3] == "P" && tokens.size() == 5) begin
+        if (!parse_dec(tokens[4], pause)) begin
+          fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
+          return;
+        end
+        repeat (pause) @(posedge clk);
+      end else begin
+        fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
+        return;
+      end
+      next_action++;
+    end
+  endtask
+
+  // descriptors in order, each once its completion and marker counts are reached
+  task automatic post_descriptors();
+    logic [31:0] value;
+    logic [255:0] beat;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    int ring_size;
+    int outstanding;
+    ring_size = 1 << desc_log2;
+    foreach (descs[line]) begin
+      if (posted.exists(line)) continue;
+      while (completed_total < descs[line].after_cpl || markers[0] < descs[line].after_sf)
+      repeat (16) @(posedge clk);
+
+      // room in the ring, and descriptor indices stay unique among jobs in flight
+      forever begin
+        outstanding = index_line.size();
+        if (((desc_prod - desc_cons_seen) & mh_ring_index_mask(
+                desc_log2
+            )) < ring_size && outstanding < 2 * ring_size - 1)
+          break;
+        reg_read("DESC_CONS", 0, value);
+        desc_cons_seen = int'(value);
+        repeat (16) @(posedge clk);
+      end
+
+      beat = descs[line].beat;
+      if (descs[line].deadline_rel != 0) begin
+        reg_read("TIME", 0, value);
+        beat = beat_field_set(beat, "DESC_DEADLINE", value + 32'(descs[line].deadline_rel));
+      end
+      u_dram.poke_beat(desc_base + AXI_ADDR_W'(mh_ring_slot(desc_prod, desc_log2) * RING_ENTRY),
+                       beat);
+      if (index_line.exists(desc_prod))
+        fail($sformatf("descriptor index %h reused while in flight", desc_prod));
+      index_line[desc_prod] = line;
+      posted[line] = 1'b1;
+
+      // bytes past the output in its last beat must survive the job
+      if (expects[line].out_bytes > 0) begin
+        out_addr = {
+          beat_field(beat, "DESC_OUT_ADDR_HI") [7:0], beat_field(beat, "DESC_OUT_ADDR_LO")
+        };
+        tail_snapshot[line].delete();
+        for (int b = expects[line].out_bytes; b % 32 != 0; b++)
+        tail_snapshot[line].push_back(u_dram.peek_byte(out_addr + AXI_ADDR_W'(b)));
+      end
+
+      desc_prod = (desc_prod + 1) & mh_ring_index_mask(desc_log2);
+      reg_write("DESC_PROD", 0, desc_prod);
+    end
+  endtask
+
+  function automatic bit killed_early(input int status);
+    return status != mh_const("ST_OK") && status != mh_const("ST_CRC_FAIL");
+  endfunction
+
+  function automatic void check_completion(input logic [255:0] cpl, input int entry,
+                                           input logic [31:0] time_now);
+    int index;
+    int line;
+    int status;
+    int flags;
+    string who;
+    logic [255:0] desc;
+    expect_line_t e;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    int mismatches;
+    int first_bad;
+
+    if (cpl == POISON) begin
+      fail($sformatf("completion ring entry %0d not written before CPL_PROD passed it", entry));
+      return;
+    end
+    index = int'(beat_field(cpl, "CPL_DESC_INDEX"));
+    if (!index_line.exists(index)) begin
+      fail($sformatf("completion with DESC_INDEX %h matches no descriptor in flight", index));
+      return;
+    end
+    line = index_line[index];
+    index_line.delete(index);
+    if (is_done(line)) begin
+      fail($sformatf("second completion for descriptor %0d", line));
+      return;
+    end
+    if (expects[line].status == NO_COMPLETION) begin
+      fail($sformatf(
+           "completion for descriptor %0d, which the case expects to end without one", line));
+      return;
+    end
+    completed.push_back(line);
+    completed_total++;
+    epoch_completions++;
+    desc = descs[line].beat;
+    e = expects[line];
+    who = $sformatf("descriptor %0d (index %h)", line, index);
+
+    status = int'(beat_field(cpl, "CPL_STATUS"));
+    flags = int'(beat_field(cpl, "CPL_FLAGS"));
+    status_histogram[status]++;
+    if (status == mh_const("ST_CRC_FAIL")) epoch_crc_fail++;
+    note($sformatf(
+         "%s: status %0d flags %h slot %0d cb %0d crc_ok %h iter %0d finish %0d",
+         who,
+         status,
+         flags,
+         beat_field(
+             cpl, "CPL_SLOT"
+         ),
+         beat_field(
+             cpl, "CPL_NUM_CB"
+         ),
+         beat_field(
+             cpl, "CPL_CB_CRC_OK"
+         ),
+         beat_field(
+             cpl, "CPL_MAX_ITER"
+         ),
+         beat_field(
+             cpl, "CPL_FINISH_TIME"
+         )
+         ));
+
+    if (status != e.status) fail($sformatf("%s: status %0d, expected %0d", who, status, e.status));
+    if ((flags & e.flags_mask) != e.flags)
+      fail($sformatf("%s: flags %h, expected %h under mask %h", who, flags, e.flags, e.flags_mask));
+    if (status != mh_const("ST_DESC_ERROR")) begin
+      if (beat_field(cpl, "CPL_HARQ_PROC") != beat_field(desc, "DESC_HARQ_PROC"))
+        fail($sformatf(
+             "%s: HARQ_PROC %0d, descriptor has %0d",
+             who,
+             beat_field(
+                 cpl, "CPL_HARQ_PROC"
+             ),
+             beat_field(
+                 desc, "DESC_HARQ_PROC"
+             )
+             ));
+      if (beat_field(cpl, "CPL_SUBFRAME") != beat_field(desc, "DESC_SUBFRAME"))
+        fail($sformatf(
+             "%s: SUBFRAME %0d, descriptor has %0d",
+             who,
+             beat_field(
+                 cpl, "CPL_SUBFRAME"
+             ),
+             beat_field(
+                 desc, "DESC_SUBFRAME"
+             )
+             ));
+    end
+    if (status == mh_const(
+            "ST_ILLEGAL"
+        ) || status == mh_const(
+            "ST_PROCESS_BUSY"
+        ) || status == mh_const(
+            "ST_DESC_ERROR"
+        )) begin
+      if (beat_field(cpl, "CPL_SLOT") != 0)
+        fail($sformatf("%s: rejected job reports slot %0d", who, beat_field(cpl, "CPL_SLOT")));
+    end
+    if (!killed_early(status) && e.status == status) begin
+      if (beat_field(cpl, "CPL_NUM_CB") != e.num_cb)
+        fail($sformatf("%s: NUM_CB %0d, expected %0d", who, beat_field(cpl, "CPL_NUM_CB"), e.num_cb
+             ));
+      if (beat_field(cpl, "CPL_CB_CRC_OK") != e.cb_crc_ok)
+        fail($sformatf(
+             "%s: CB_CRC_OK %h, expected %h", who, beat_field(cpl, "CPL_CB_CRC_OK"), e.cb_crc_ok));
+      if (int'(beat_field(cpl, "CPL_MAX_ITER")) > iter_cap)
+        fail($sformatf(
+             "%s: MAX_ITER %0d above the cap %0d", who, beat_field(cpl, "CPL_MAX_ITER"), iter_cap));
+    end
+
+    // finish times follow ring order and lie in the past
+    if (have_finish && $signed(beat_field(cpl, "CPL_FINISH_TIME") - last_finish) < 0)
+      fail($sformatf(
+           "%s: FINISH_TIME %0d before the previous completion's %0d",
+           who,
+           beat_field(
+               cpl, "CPL_FINISH_TIME"
+           ),
+           last_finish
+           ));
+    if ($signed(time_now - beat_field(cpl, "CPL_FINISH_TIME")) < 0)
+      fail($sformatf(
+           "%s: FINISH_TIME %0d after TIME %0d", who, beat_field(cpl, "CPL_FINISH_TIME"), time_now
+           ));
+    last_finish = beat_field(cpl, "CPL_FINISH_TIME");
+    have_finish = 1'b1;
+
+    // decoded bytes
+    if (e.out_bytes > 0) begin
+      out_addr = {beat_field(desc, "DESC_OUT_ADDR_HI") [7:0], beat_field(desc, "DESC_OUT_ADDR_LO")};
+      mismatches = 0;
+      first_bad = -1;
+      for (int b = 0; b < out_bytes[line].size(); b++)
+      if (u_dram.peek_byte(out_addr + AXI_ADDR_W'(b)) != out_bytes[line][b]) begin
+        if (first_bad < 0) first_bad = b;
+        mismatches++;
+      end
+      if (mismatches > 0)
+        fail($sformatf(
+             "%s: %0d of %0d output bytes differ, first at byte %0d (%h, expected %h)",
+             who,
+             mismatches,
+             e.out_bytes,
+             first_bad,
+             u_dram.peek_byte(
+                 out_addr + AXI_ADDR_W'(first_bad)
+             ),
+             out_bytes[line][first_bad]
+             ));
+      for (int b = 0; b < tail_snapshot[line].size(); b++)
+      if (u_dram.peek_byte(out_addr + AXI_ADDR_W'(e.out_bytes + b)) != tail_snapshot[line][b]) begin
+        fail($sformatf("%s: byte %0d past the output was written", who, e.out_bytes + b));
+        break;
+      end
+    end
+  endfunction
+
+  // completions after the interrupt, or by polling CPL_PROD
+  task automatic collect_completions();
+    logic [31:0] irq_status;
+    logic [31:0] prod;
+    logic [31:0] time_now;
+    int waited;
+    int found;
+    while (completed_total < expected_total) begin
+      waited = 0;
+      while (!blk.irq && waited < poll_interval) begin
+        @(posedge clk);
+        waited++;
+      end
+
+      reg_read("IRQ_STATUS", 0, irq_status);
+      if ((irq_status & irq_enable_mask) != 0) begin
+        repeat (2) @(posedge clk);
+        if (!blk.irq)
+          fail($sformatf(
+               "o_irq low while IRQ_STATUS %h and IRQ_ENABLE %h", irq_status, irq_enable_mask));
+      end
+      if (check_cpl_irq && mh_field_get("IRQ_CPL", irq_status) == 0)
+        fail("completions written without IRQ_STATUS.CPL");
+      if (irq_status != 0) reg_write("IRQ_STATUS", 0, irq_status);
+      if (mh_field_get("IRQ_CPL_HALT", irq_status) != 0) begin
+        logic [31:0] status;
+        halts++;
+        reg_read("STATUS", 0, status);
+        if (mh_field_get("STATUS_CPL_HALTED", status) != 1)
+          fail("IRQ_STATUS.CPL_HALT without STATUS.CPL_HALTED");
+        note("completion ring halted, resuming");
+        reg_write("CTRL", 0, mh_field_put("CTRL_ENABLE", 1) | mh_field_put("CTRL_RESUME", 1));
+      end
+
+      reg_read("CPL_PROD", 0, prod);
+      reg_read("TIME", 0, time_now);
+      if (((int'(prod) - cpl_cons) & mh_ring_index_mask(cpl_log2)) > (1 << cpl_log2))
+        fail($sformatf("CPL_PROD %h more than the ring ahead of CPL_CONS %h", prod, cpl_cons));
+      found = 0;
+      while (cpl_cons != int'(prod) && fail_count == 0) begin
+        logic [AXI_ADDR_W-1:0] entry_addr;
+        entry_addr = cpl_base + AXI_ADDR_W'(mh_ring_slot(cpl_cons, cpl_log2) * RING_ENTRY);
+        check_completion(u_dram.peek_beat(entry_addr), mh_ring_slot(cpl_cons, cpl_log2), time_now);
+        u_dram.poke_beat(entry_addr, POISON);
+        cpl_cons = (cpl_cons + 1) & mh_ring_index_mask(cpl_log2);
+        found++;
+      end
+      if (found > 0) reg_write("CPL_CONS", 0, cpl_cons);
+      check_cpl_irq = found > 0 && mh_field_get("IRQ_CPL", irq_status) == 0;
+      if (fail_count > 0) return;
+    end
+  endtask
+
+  task automatic host_epoch(input bit first);
+    if (first) begin
+      logic [31:0] value;
+      reg_read("ID", 0, value);
+    end
+    check_reset_values(!first);
+    wait_init_done();
+    apply_setup();
+    start_rings();
+    carriers_run = 1'b1;
+    fork
+      post_descriptors();
+      collect_completions();
+      run_actions();
+    join
+  endtask
+
+  // reset in mid-traffic, then an access on every port in the first cycle after it
+  task automatic mid_reset();
+    logic [31:0] first_write;
+    longint released;
+    bit read_done;
+    bit write_done;
+    logic [31:0] value;
+    int reset_cycles;
+
+    reset_fired = 1'b1;
+    reset_cycles = (sample_period + 3 > 16) ? sample_period + 3 : 16;
+    first_write = 32'h0000_005A & mh_const("IRQ_ALL_MASK");
+    reset_outstanding = u_dram.outstanding();
+    note($sformatf(
+         "reset for %0d cycles with %0d memory transactions outstanding",
+         reset_cycles,
+         reset_outstanding
+         ));
+    for (int c = 0; c < N_CARRIERS; c++) reset_kick[c] = 1'b1;
+    axil_read_busy  = 1'b1;
+    axil_write_busy = 1'b1;
+    axil_arvalid <= 1'b0;
+    axil_awvalid <= 1'b0;
+    axil_wvalid <= 1'b0;
+    axil_rready <= 1'b0;
+    axil_bready <= 1'b0;
+    rst_n <= 1'b0;
+
+    // register traffic waits for the second reset cycle, where every ready must already be low
+    @(posedge clk);
+    axil_araddr  <= reg_addr("ID");
+    axil_arvalid <= 1'b1;
+    axil_rready  <= 1'b0;
+    axil_awaddr  <= reg_addr("IRQ_ENABLE");
+    axil_awvalid <= 1'b1;
+    axil_wdata   <= first_write;
+    axil_wstrb   <= 4'hF;
+    axil_wvalid  <= 1'b1;
+    axil_bready  <= 1'b0;
+    repeat (reset_cycles - 1) @(posedge clk);
+    rst_n <= 1'b1;
+    released   = tb_cycle;
+
+    read_done  = 1'b0;
+    write_done = 1'b0;
+    fork
+      begin
+        do @(posedge clk); while (!blk.axil_arready && tb_cycle - released < AXIL_TIMEOUT);
+        axil_arvalid <= 1'b0;
+        axil_rready  <= 1'b1;
+        do @(posedge clk); while (!blk.axil_rvalid && tb_cycle - released < AXIL_TIMEOUT);
+        axil_rready <= 1'b0;
+        if (blk.axil_rvalid) begin
+          read_done = 1'b1;
+          if (blk.axil_rdata != 32'(mh_const("ID_VALUE")) || blk.axil_rresp != RESP_OKAY)
+            fail($sformatf(
+                 "ID read in the first cycle after reset returned %h resp %0d",
+                 blk.axil_rdata,
+                 blk.axil_rresp
+                 ));
+        end
+        if (tb_cycle - released > FIRST_ACCESS_LIMIT)
+          fail($sformatf("ID read after reset took %0d cycles", tb_cycle - released));
+      end
+      begin
+        bit aw_done;
+        bit w_done;
+        aw_done = 1'b0;
+        w_done  = 1'b0;
+        do begin
+          @(posedge clk);
+          if (axil_awvalid && blk.axil_awready) aw_done = 1'b1;
+          if (axil_wvalid && blk.axil_wready) w_done = 1'b1;
+          axil_awvalid <= !aw_done;
+          axil_wvalid  <= !w_done;
+        end while (!(aw_done && w_done) && tb_cycle - released < AXIL_TIMEOUT);
+        axil_awvalid <= 1'b0;
+        axil_wvalid  <= 1'b0;
+        axil_bready  <= 1'b1;
+        do @(posedge clk); while (!blk.axil_bvalid && tb_cycle - released < AXIL_TIMEOUT);
+        axil_bready <= 1'b0;
+        if (blk.axil_bvalid) begin
+          write_done = 1'b1;
+          if (blk.axil_bresp != RESP_OKAY)
+            fail($sformatf("write in the first cycle after reset answered %0d", blk.axil_bresp));
+        end
+        if (tb_cycle - released > FIRST_ACCESS_LIMIT)
+          fail($sformatf("write after reset took %0d cycles", tb_cycle - released));
+      end
+    join
+    if (!read_done) fail("ID read presented at reset release got no response");
+    if (!write_done) fail("write presented at reset release got no response");
+    axil_read_busy  = 1'b0;
+    axil_write_busy = 1'b0;
+
+    reg_read("IRQ_ENABLE", 0, value);
+    if (value != 32'(mh_reg_expect("IRQ_ENABLE", first_write)))
+      fail($sformatf(
+           "IRQ_ENABLE written at reset release reads %h, expected %h",
+           value,
+           mh_reg_expect(
+               "IRQ_ENABLE", first_write
+           )
+           ));
+
+    epoch_completions = 0;
+    epoch_crc_fail = 0;
+    check_cpl_irq = 1'b0;
+  endtask
+
+  task automatic final_checks();
+    logic [31:0] value;
+    logic [31:0] prod;
+    longint start;
+
+    start = tb_cycle;
+    forever begin
+      reg_read("STATUS", 0, value);
+      if (mh_field_get("STATUS_IDLE", value) == 1) break;
+      if (tb_cycle - start > IDLE_TIMEOUT) begin
+        fail($sformatf("STATUS.IDLE not set %0d cycles after the last completion", IDLE_TIMEOUT));
+        break;
+      end
+      repeat (32) @(posedge clk);
+    end
+    reg_read("DESC_CONS", 0, value);
+    if (int'(value) != desc_prod) fail($sformatf("DESC_CONS %h, DESC_PROD %h", value, desc_prod));
+    reg_read("CPL_PROD", 0, prod);
+    if (int'(prod) != cpl_cons)
+      fail($sformatf("CPL_PROD %h moved past the last completion %h", prod, cpl_cons));
+    reg_read("STAT_JOBS", 0, value);
+    if (int'(value) != epoch_completions)
+      fail($sformatf("STAT_JOBS %0d for %0d completions", value, epoch_completions));
+    reg_read("STAT_CRC_FAIL", 0, value);
+    if (int'(value) != epoch_crc_fail)
+      fail($sformatf("STAT_CRC_FAIL %0d for %0d CRC_FAIL completions", value, epoch_crc_fail));
+    reg_read("STAT_KILLED", 0, value);
+    note($sformatf("STAT_KILLED %0d", value));
+    reg_read("STAT_CB", 0, value);
+    note($sformatf("STAT_CB %0d", value));
+    for (int c = 0; c < N_CARRIERS; c++) begin
+      reg_read("CAR_STATUS", c, value);
+      if (value != 0) note($sformatf("CAR_STATUS[%0d] %h", c, value));
+    end
+
+    repeat (dram_latency + 64) @(posedge clk);
+    if (!u_dram.idle())
+      fail($sformatf("%0d memory transactions outstanding at the end", u_dram.outstanding()));
+    if (reset_at >= 0 && !reset_fired)
+      fail($sformatf("the case ended before RESET_AT_CYCLE %0d", reset_at));
+  endtask
+
+  function automatic void finish_test(input string why);
+    longint read_beats;
+    longint write_beats;
+    if (mh_dpi_errors() > 0)
+      fail($sformatf("%0d unknown names asked of the register header", mh_dpi_errors()));
+    read_beats  = 0;
+    write_beats = 0;
+    $display("---- summary ----");
+    $display("cycles %0d, %s", tb_cycle, why);
+    $display("completions %0d of %0d, register reads %0d, writes %0d, ring halts %0d",
+             completed_total, expected_total, axil_reads, axil_writes, halts);
+    for (int s = 0; s < 16; s++)
+    if (status_histogram[s] > 0) $display("  status %0d: %0d", s, status_histogram[s]);
+    for (int r = 0; r < N_REQUESTERS; r++) begin
+      $display("requester %0d: reads %0d bursts %0d beats, writes %0d bursts %0d beats", r,
+               u_dram.stat_read_bursts[r], u_dram.stat_read_beats[r], u_dram.stat_write_bursts[r],
+               u_dram.stat_write_beats[r]);
+      read_beats += u_dram.stat_read_beats[r];
+      write_beats += u_dram.stat_write_beats[r];
+    end
+    $display(
+        "DRAM: %0d beats read, %0d written (%0d bytes), %0d read and %0d write errors injected",
+        read_beats, write_beats, (read_beats + write_beats) * 32, u_dram.stat_read_errors,
+        u_dram.stat_write_errors);
+    $display("DRAM: at most %0d reads outstanding, %0d transactions flushed by reset",
+             u_dram.stat_max_reads, u_dram.stat_flushed);
+    if (fail_count == 0 && completed_total == expected_total && descs.size() > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      if (fail_count == 0) fail("not every descriptor completed");
+      foreach (fail_reasons[i])
+      if (fail_repeats[fail_reasons[i]] > 1)
+        $display("reason: %s (%0d times)", fail_reasons[i], fail_repeats[fail_reasons[i]]);
+      else $display("reason: %s", fail_reasons[i]);
+      if (fail_repeats.num() > fail_reasons.size())
+        $display("reason: %0d further kinds of failure", fail_repeats.num() - fail_reasons.size());
+      $display("TEST FAILED");
+      $fatal(1, "top-level test failed");
+    end
+    $finish;
+  endfunction
+
+  // watchdog and early stop after a failure
+  initial begin
+    wait (tb_cycle >= max_cycles);
+    fail($sformatf(
+         "watchdog: %0d cycles with %0d of %0d completions",
+         max_cycles,
+         completed_total,
+         expected_total
+         ));
+    finish_test("watchdog");
+  end
+
+  initial begin
+    wait (fail_count > 0);
+    repeat (50) @(posedge clk);
+    finish_test("stopped after a failure");
+  end
+
+  // carriers
+  for (genvar c = 0; c < N_CARRIERS; c++) begin : g_carrier
+    initial begin
+      reset_kick[c] = 1'b0;
+      markers[c] = 0;
+      wait (tb_cycle > 0);
+      carrier_driver(c);
+    end
+  end
+
+  // main sequence
+  initial begin
+    int value;
+    string where;
+    void'($value$plusargs("case=%s", case_dir));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    selftest = $test$plusargs("selftest") ? 1 : 0;
+    use_standin = selftest != 0;
+    load_params();
+    load_case();
+    if ($value$plusargs("bp=%d", value)) backpressure = value;
+    if ($value$plusargs("latency=%d", value)) dram_latency = value;
+    if ($value$plusargs("sample_period=%d", value)) sample_period = value;
+    if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+    if ($value$plusargs("reset_at=%d", value)) reset_at = value;
+    if ($test$plusargs("reset_when_busy")) reset_when_busy = 1'b1;
+    if ($value$plusargs("poll=%d", value)) poll_interval = value;
+    if (sample_period < 1) sample_period = 1;
+    u_dram.latency = dram_latency;
+    u_dram.backpressure = backpressure;
+    where = selftest ? string'(" on the stand-in") : string'("");
+    note($sformatf(
+         "case %s%s: %0d descriptors, sample period %0d, latency %0d, backpressure %0d%%, reset at %0d",
+         case_dir,
+         where,
+         descs.size(),
+         sample_period,
+         dram_latency,
+         backpressure,
+         reset_at
+         ));
+
+    // power-on reset
+    rst_n = 1'b0;
+    repeat (16) @(posedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        fork
+          host_epoch(1'b1);
+          begin
+            if (reset_at < 0) forever @(posedge clk);
+            wait (tb_cycle >= reset_at);
+
+            // optionally hold the reset back until the memory port has a transaction open
+            while (reset_when_busy && u_dram.outstanding() == 0) @(posedge clk);
+            reset_due = 1'b1;
+          end
+        join_any
+        disable fork;
+      end
+    join
+    if (reset_due && fail_count == 0) begin
+      forget_lost_jobs();
+      mid_reset();
+      host_epoch(1'b0);
+    end
+    if (fail_count == 0) final_checks();
+    finish_test("end of case");
+  end
+
+endmodule
