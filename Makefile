@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
 
-.PHONY: all test lint elab model unit top clean mutants
+.PHONY: all test lint elab model unit top clean mutants bler-model
 
 all: lint test elab
 
@@ -44,3 +44,6 @@ clean:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)
+
+bler-model:
+	$(PYTHON) dv/model/bler.py --k 6144 --ebn0 0.3 0.4 0.45 0.5 --blocks 300 --iterations 8

@@ -165,6 +165,52 @@ def run_one(row):
         return verdict
 
 
+def design_files():
+    files = []
+
+    def expand(listing):
+        for line in (ROOT / listing).read_text().split("\n"):
+            line = line.strip()
+            if line.startswith("-f "):
+                expand(line[3:].strip())
+            elif line.endswith(".sv"):
+                files.append(line)
+
+    expand("rtl/mh.f")
+    return files
+
+
+def eqy(args):
+    """Prove a surviving row equivalent to the design with eqy, on the module that holds it."""
+    row = next(row for row in read_table() if row["id"] == args.id)
+    work = ROOT / "build" / "eqy" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(matches) != 1:
+        print(f"{row['id']}: line not found once")
+        return 1
+    lines[matches[0]] = lines[matches[0]].replace(row["old"], row["new"], 1)
+    gate_file = work / pathlib.Path(row["file"]).name
+    gate_file.write_text("".join(lines))
+    gold = [str(ROOT / name) for name in design_files()]
+    gate = [str(gate_file) if name == row["file"] else str(ROOT / name) for name in design_files()]
+    config = work / "mutant.eqy"
+    config.write_text(
+        "[gold]\n"
+        f"read_slang {' '.join(gold)} --top {args.top} -D SYNTHESIS\n"
+        f"prep -top {args.top}\n\n"
+        "[gate]\n"
+        f"read_slang {' '.join(gate)} --top {args.top} -D SYNTHESIS\n"
+        f"prep -top {args.top}\n\n"
+        "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", str(config)], cwd=work, capture_output=True, text=True)
+    proved = "Successfully proved designs equivalent" in result.stdout
+    print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved'} on {args.top}")
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -177,7 +223,12 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("ids", nargs="*")
     r.add_argument("-j", type=int, default=2)
+    q = sub.add_parser("eqy")
+    q.add_argument("id")
+    q.add_argument("top")
     args = parser.parse_args()
+    if args.command == "eqy":
+        return eqy(args)
     if args.command == "draw":
         draw(args)
         return 0

@@ -1,0 +1,128 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was worked through as a concrete
+case, and the plan was fixed before the RTL was written. A second review of
+the plan added the cases numbered S1 to S6. The last column names the test or
+run that covers each case, or says that none does yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - R1
+     - A staging slot used by K = 6,144, then K = 40, then K = 6,144 at rv 2 combines rows 2 to 192 of the first block, because a one-bit generation tag matches again. After reset half the entries match by chance.
+     - serious
+     - No tag. A slot's used rows are cleared after its clean combine pass, and both slots are cleared after reset before admission opens.
+     - ``make unit T=rrec`` (blocks of different K and rv back to back through one slot, and a first block from random RAM contents); every top-level case starts from random RAM contents
+   * - R2
+     - A job for a subframe already overwritten, or for a carrier whose stream stops, is never dispatched, so it holds its slot and HARQ lock for ever.
+     - serious
+     - Every occupied slot's deadline is swept at least every 64 cycles, and a job whose subframe is older than the RE store's oldest is LATE at once.
+     - ``make top T=late_waiting``, ``make top T=late_old_subframe``, ``make unit T=ctl`` (deadline across the timer wrap); a deadline passing during the decode is not tested
+   * - R3
+     - Reducing ``q*m*(m+1)`` modulo N_ZC loses the factor of two, so about half the reference elements are negated (M = 1, N_ZC = 11, q = 1, m = 3).
+     - serious
+     - ``p(m) = q*m*(m+1)/2 mod N_ZC`` advanced by modular first and second differences.
+     - ``make unit T=chest_zc``: every legal M, several roots and shifts, against the closed form
+   * - R4
+     - K = 40 at rv 0 pairs column 2 row 1 with column 3 row 0 across a skipped null, both in bank 3.
+     - serious
+     - A pair in one bank takes two cycles.
+     - ``make unit T=rrec`` (K = 40, 1,056 and 6,080 at every rv, stalls counted per job)
+   * - R5
+     - A 16-bit TB on M = 100 at 64QAM is admitted and takes its process before rate recovery finds E above 32 times the buffer.
+     - serious
+     - Segmentation runs in descriptor validation, and its results travel with the job.
+     - ``make top T=illegal`` (each ILLEGAL kind completes at once without a slot), ``make unit T=ctl`` (no acquire and no slot for any ILLEGAL kind), ``make unit T=seg``
+   * - R6
+     - Disable, a DISABLED job, enable, then a job with the old NDI and geometry runs as RETX against the block stored before the disable.
+     - serious
+     - Disable and every DISABLED release leave the entry EMPTY.
+     - ``make model`` (the life-cycle model, and its broken copy ``disable_keeps_valid`` that finds this case); ``make top T=disable_reenable``, ``make unit T=harq``
+   * - R7
+     - A reset while a slot owns a process leaves the lock set for ever, and random process-table contents at power-up give false PROCESS_BUSY or ILLEGAL.
+     - serious
+     - The process table is cleared by a sweep after reset while admission and process commands wait, and no bus request is issued before the sweeps end.
+     - ``make top T=reset_mid`` (reset with a process owned, an access on each port in the first cycle after it), ``make unit T=harq``
+   * - R8
+     - Halting the completion ring on an error response drops that completion and every later one.
+     - serious
+     - Retry up to four times, advance the producer index only after OKAY, halt with the completion held and resume on command.
+     - ``make top T=cpl_write_error`` (one error, RETRIED flag), ``make unit T=ctl`` (five failures halt the ring, resume writes the held completion)
+   * - R9
+     - With a cap of 8 and no early stop the decoder needs about 102 % at full load, and small blocks cost twice their steps.
+     - serious
+     - Default cap 6, the next half-iteration starts as the current one ends with per-offset written flags, at most M + 64 cycles per half-iteration.
+     - ``make unit T=tdec`` reports cycles per block against that bound at one engine; the full-load measurement is not run
+   * - R10
+     - After a HARQ fetch error the job must still be decoded, which takes longer than 4,000 cycles at K = 6,144.
+     - serious
+     - The bound is on the delay the error adds for errors that do not end a job, and from the event to the completion for those that do.
+     - ``make top T=fetch_error`` completes OK with FETCH_ERROR; the added delay is not measured against 4,000 cycles
+   * - R11
+     - A kill in the middle of a write-back burst leaves an AW without its W beats and stops the shared W channel.
+     - minor
+     - A requester issues an AW only when the whole burst is in its own buffer.
+     - ``make unit T=harq`` and ``make unit T=crc`` (kills with bursts issued); ``mh_bus`` W-order assertion; a carrier abort with a write-back outstanding is not tested at the top level
+   * - R12
+     - 440-beat code-block areas make code block 1's bursts cross 4 KB.
+     - minor
+     - 448 beats per code block; HARQ base and stride aligned to 512 bytes.
+     - ``mh_bus`` assertions ``a_ar_4k`` and ``a_aw_4k`` in every test that runs the bus
+   * - R13
+     - K = 528 gives 33 steps per engine at 16 engines, so a four-step word spans two words of one bank.
+     - minor
+     - Words aligned to each bank's first step, with a realignment register per bank.
+     - not covered: the decoder runs one engine, where M = K
+   * - R14
+     - The front-end data pass takes ``72*M*Qm`` cycles, not ``72*M*2``, above QPSK.
+     - minor
+     - Budget corrected; it still fits.
+     - budget only, no run
+   * - R15
+     - Sixteen unrolled CRC steps with a host polynomial give about 32 gate levels.
+     - minor
+     - The update matrix is computed when the polynomial is written.
+     - ``make unit T=crc_engine`` with polynomial changes between blocks
+   * - R16
+     - K = 40, QPSK, M = 15 exceeds 32 times 132 positions.
+     - minor
+     - None: rates below about 1/96 are illegal, which keeps the accumulators at 11 bits.
+     - ``make top T=illegal`` (K = 40, QPSK, M = 15 completes ILLEGAL)
+   * - S1
+     - A job killed with half a code block in a staging slot leaves the slot taken for ever, or, if freed at once, leaves partial sums that the next job adds to.
+     - serious
+     - On a kill or a staging parity error the slot's used rows are cleared with the same sweep before the slot is freed.
+     - ``make unit T=rrec`` (kill while accumulating, kill while another block drains, then later blocks exact)
+   * - S2
+     - A flush of a process owned by a waiting retransmission is undone by the job's release, so the next job combines with flushed data.
+     - serious
+     - Flush or disable of an owned entry sets an invalidate-at-release mark; the running job keeps its mode.
+     - ``make model`` (the broken copy ``flush_ignores_owner`` finds this case); ``make top T=flush_owned``, ``make unit T=harq``
+   * - S3
+     - The FFT overwrites a symbol while a backlogged job reads it, the tag still matches, and the job ends as CRC_FAIL with its process VALID.
+     - serious
+     - The slot's tag changes before the first overwriting write, and the tag is checked again after the last RE of each symbol read.
+     - ``make unit T=chest`` (overwrite of a data symbol and of reference symbol 3 raise late)
+   * - S4
+     - A muted carrier gives all-zero LLRs, all-zero decisions pass the zero-initialized CRC, and the job ends OK.
+     - serious
+     - The decoder records whether any received LLR outside the fillers is non-zero and fails a block without one.
+     - ``make unit T=tdec`` (all-zero block); ``make top T=muted`` (CRC_FAIL with ALL_ZERO)
+   * - S5
+     - A lost subframe marker makes a counting ingress give every later job the wrong subframe.
+     - serious
+     - The subframe number travels on ``tuser`` with each marker and is loaded from it.
+     - ``make unit T=ingress`` (lost marker); ``make top T=lost_marker`` (later subframes decode OK)
+   * - S6
+     - An abort of 64 waiting jobs writes 64 completions in series at 120 cycles each, so the last ones miss the 4,000-cycle bound.
+     - serious
+     - Up to four completion writes outstanding, each to its own entry, retried individually; the producer index advances over consecutive OKAY entries.
+     - ``make unit T=ctl`` (64 waiting jobs aborted, last completion 2,040 cycles after the abort with a 120-cycle memory)
