@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
 
-.PHONY: all test lint elab model unit top clean mutants bler-model
+.PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy
 
 all: lint test elab
 
@@ -47,3 +47,7 @@ mutants:
 
 bler-model:
 	$(PYTHON) dv/model/bler.py --k 6144 --ebn0 0.3 0.4 0.45 0.5 --blocks 300 --iterations 8
+
+mutants-eqy:
+	@awk '!/^#/ && NF { print $$1, $$2 }' dv/mutants_equivalent.txt | while read id top; do \
+	  TMPDIR=/tmp $(PYTHON) scripts/mutants.py eqy $$id $$top || exit 1; done

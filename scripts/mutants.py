@@ -15,6 +15,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants_equivalent.txt"
 FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
 
 # fixed operator list, tried in this order from a rotating start
@@ -110,15 +111,33 @@ def draw(args):
     print(f"{len(drawn)} rows drawn into {TABLE.relative_to(ROOT)}")
 
 
+def equivalent_rows():
+    """Rows proved equivalent with eqy: id -> module the proof ran on."""
+    proofs = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                row_id, top = line.split()[:2]
+                proofs[row_id] = top
+    return proofs
+
+
 def run(args):
     rows = read_table()
     selected = [row for row in rows if not args.ids or row["id"] in args.ids]
+    proofs = equivalent_rows()
+    for row in selected:
+        if row["id"] in proofs:
+            print(f"{row['id']:>3} equivalent      {row['file']}:{row['line']}  proved on {proofs[row['id']]} "
+                  f"by: python3 scripts/mutants.py eqy {row['id']} {proofs[row['id']]}", flush=True)
+    selected = [row for row in selected if row["id"] not in proofs]
     counts = {"killed": 0, "SURVIVED": 0, "does not build": 0, "stale": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         for verdict in pool.map(run_one, selected):
             counts[verdict] += 1
     print(f"mutants: {counts['killed']} killed, {counts['SURVIVED']} survived, "
-          f"{counts['does not build']} not built, {counts['stale']} stale")
+          f"{counts['does not build']} not built, {counts['stale']} stale, "
+          f"{len([row for row in rows if row['id'] in proofs])} proved equivalent")
     return 1 if counts["SURVIVED"] or counts["does not build"] or counts["stale"] else 0
 
 
