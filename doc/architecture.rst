@@ -128,6 +128,11 @@ in under 200 cycles, before the job takes any resource. Descriptors that need
 ``C > 32`` or an E_r above 32 times the code block's ``3(K + 4)`` positions are
 illegal, which keeps the staging accumulators at 11 bits.
 
+The circular buffer that mh_rrec inverts is the one of "Analysis of Circular
+Buffer Rate Matching for LTE Turbo Code", section II: three streams of
+``K + 4`` positions, each through its own sub-block interleaver, systematic
+positions first, then the two parity streams interlaced.
+
 The LLRs of a code block map to circular-buffer positions ``k0, k0 + 1, ...``
 modulo ``Kw``, skipping the ``ND`` dummy positions. Because ``k0`` is a
 multiple of ``R``, counters for region, column and row advance incrementally.
@@ -167,7 +172,10 @@ trellis indices ``bM`` to ``bM + M - 1``. For a QPP interleaver ``pi(jM + t)``
 and ``pi(t)`` are congruent modulo M, so in both half-iterations every engine
 uses one bank offset, and contention-freedom makes the banks distinct. Each
 engine generates ``pi(i + 1) = pi(i) + g(i) mod K`` and ``g(i + 1) = g(i) +
-2*f2 mod K`` with modular adds.
+2*f2 mod K`` with modular adds. This is the multiplier-free recursion of
+"Design and Implementation of Turbo Decoder for 4G standards IEEE 802.16e and
+LTE" (interleaver optimization), which also describes the contention-free
+banking with variable parallelism used here.
 
 Each engine computes one trellis step per cycle with radix-2 add-compare-select
 and modulo-normalized metrics, over sliding windows of 32 with state-metric
