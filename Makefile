@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
 
-.PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy
+.PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth
 
 all: lint test elab
 
@@ -51,3 +51,7 @@ bler-model:
 mutants-eqy:
 	@awk '!/^#/ && NF { print $$1, $$2 }' dv/mutants_equivalent.txt | while read id top; do \
 	  TMPDIR=/tmp $(PYTHON) scripts/mutants.py eqy $$id $$top || exit 1; done
+
+# unit synthesis and slow-corner timing with the OpenROAD flow scripts (outside CI)
+synth:
+	$(MAKE) -f syn/synth.mk UNIT=$(or $(UNIT),mh_bdm)

@@ -1,0 +1,38 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# sources
+# The unit sees the whole file list with the RAM wrappers replaced by their macro views.
+MH_RAM_RTL = $(MH_ROOT)/rtl/common/mh_ram_sp.sv $(MH_ROOT)/rtl/common/mh_ram_1r1w.sv
+MH_RTL = $(addprefix $(MH_ROOT)/,$(shell cd $(MH_ROOT) && sed -n 's/^-f //p' rtl/mh.f | xargs cat))
+export VERILOG_FILES = $(filter-out $(MH_RAM_RTL),$(MH_RTL)) \
+  $(MH_ROOT)/syn/ram/mh_ram_sp.sv $(MH_ROOT)/syn/ram/mh_ram_1r1w.sv
+export SDC_FILE = $(MH_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
+
+# Constant tables are inferred as read-only memories before they fold into logic, so the stock
+# RAM size check is raised above the largest of them. Every inferred memory is listed in
+# memories.txt of the unit's build folder.
+export SYNTH_MEMORY_MAX_BITS = 65536
+
+# macros
+MH_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The stock adder map is left out, so Yosys and ABC build the adders.
+export ADDER_MAP_FILE =
