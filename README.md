@@ -79,6 +79,8 @@ named in its output; the list is empty at present.
 | Kill of 64 waiting jobs, 120-cycle memory | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | 10 % BLER at about 0.43 dB Eb/N0 (300 blocks per point) | `make bler-model` |
 | Protocol models | 2,475,024 and 65,267 states, no error | `make model` |
+| Deliberate one-line faults | 30 rows: 27 caught by their test, 3 proved equivalent with eqy | `make mutants`, `make mutants-eqy` |
+| Unit synthesis, ASAP7 slow corner, before placement, 2.504 ns | 12 of 13 units meet timing; mh_tdec misses by 15 ps on one endpoint | `make synth UNIT=<module>`, table in `syn/README.rst` |
 
 ## Known issues
 
@@ -89,8 +91,13 @@ named in its output; the list is empty at present.
   (review case R13) cannot arise at one engine and is not tested.
 - The forward-link encoder (mh_enc) is not built. Encode descriptors complete
   as ILLEGAL in every build.
-- Nothing has been synthesized or timed against the 2.504 ns clock, and no
-  layout has been run. The pipelining is by estimate.
+- Units are synthesized and timed one at a time before placement only, with
+  an ideal clock and no wires. mh_tdec misses 2.504 ns by 15 ps, on an
+  unbuffered read address that fans out to 48 register files. The whole
+  design has not been synthesized, the fast corner and hold are not timed,
+  and no layout has been run. The stock one-read-one-write macros are at most
+  128 words deep, so mh_rrec maps to 312 macros and mh_fft to 34; a deeper
+  two-port memory or an RTL change is needed before layout.
 - The RTL's BLER at the model's 10 % point has not been measured.
 - No SymbiYosys proofs and no coverage run exist yet.
 - With an all-zero TB CRC start, all-zero decisions pass the CRC. Only a code
