@@ -26,6 +26,7 @@ PROC_ENABLE = 3
 CAR_CTRL_ENABLE = 1
 CAR_CTRL_ABORT = 2
 KILLED_FLAG_MASK = rx.FETCH_ERROR | rx.WRITE_ERROR | rx.ALL_ZERO
+NO_COMPLETION = 255
 
 
 @dataclass
@@ -212,6 +213,12 @@ class CaseBuilder:
         entry.flags_mask = KILLED_FLAG_MASK
         entry.expect = (status, KILLED_FLAG_MASK, 0, num_cb, 0, 0)
 
+    def lose(self, entry):
+        """A job caught by a reset: no completion, process table cleared by the reset."""
+        num_cb = coding.segment(entry.desc.tb_size, entry.desc.qm, entry.desc.num_rb).num_cb
+        entry.flags_mask = 0
+        entry.expect = (NO_COMPLETION, 0, 0, num_cb, 0, 0)
+
     # files
 
     def setup_lines(self):
@@ -300,6 +307,33 @@ def default_channel(seed, snr_db=SNR_DB, cfo_hz=1200.0, delay=3):
     power = sum(abs(gain) ** 2 for _, gain in taps)
     taps = tuple((d, g / np.sqrt(power)) for d, g in taps)
     return air.Channel(taps, cfo_hz=cfo_hz, delay=delay, snr_db=snr_db, seed=seed)
+
+
+def block_staged_cycles(desc, block):
+    """Budget from front-end start until code block `block` is fully staged."""
+    seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
+    data_pass = 72 * desc.num_rb * max(2, desc.qm)
+    staged = sum(seg.e[:block + 1]) / float(sum(seg.e))
+    return 24 * desc.num_rb + 300 + int(staged * data_pass)
+
+
+def engine_count(k):
+    engines = 16
+    while engines > 1 and (k % engines or k // engines < 32):
+        engines //= 2
+    return engines
+
+
+def write_back_cycles(desc, backpressure=0):
+    """Budget of a job's HARQ write-back: four steps a cycle, or the write channel if slower."""
+    seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
+    beats = sum(-(-(k + 4) // 14) for k in seg.sizes)
+    return max(sum(seg.sizes) // 4, int(beats / (1.0 - backpressure / 100.0)))
+
+
+def decode_block_cycles(k, iterations):
+    """Decoder budget of one code block: M + W + 32 per half-iteration."""
+    return 2 * iterations * (k // engine_count(k) + 64)
 
 
 def decode_job(builder, carrier=0, stream_index=1, tb_size=8, num_rb=1, rb_start=0,
@@ -831,6 +865,230 @@ def case_multi_job_subframe(seed):
     return b
 
 
+def case_qam256_m75(seed):
+    b = CaseBuilder("qam256_m75", seed)
+    b.add_carrier(0, 75, 2, default_channel(seed, snr_db=40.0))
+    job = decode_job(b, tb_size=24000, num_rb=75, rb_start=10, modulation=3, proc=18, root=223,
+                     n_cs=5, seed_idx=8)
+    b.transmit(job)
+    b.render()
+    b.admit(job)
+    result = b.complete(job)
+    if result.status != rx.OK:
+        raise AssertionError("qam256_m75: the job must pass")
+    saturated = np.mean(np.abs(b.receive(job)) == coding.LLR_MAX)
+    if saturated < 0.9:
+        raise AssertionError("qam256_m75: soft values must mostly saturate, %.3f do" % saturated)
+    b.notes.append("one 256QAM job, TB 24000 bits in four code blocks, M 75 at RB 10 so the"
+                   " inverse DFT of 900 points runs radix 4, 3 and 5, 40 dB SNR; %.1f %% of the model's soft"
+                   " values sit at +-31, and each code block's E exceeds its circular buffer"
+                   % (100 * saturated))
+    return b
+
+
+def case_abort_writeback(seed):
+    b = CaseBuilder("abort_writeback", seed)
+
+    # two carriers at one sample every two cycles would fill the FFT completely
+    b.params["SAMPLE_PERIOD"] = 3
+
+    # The slow write channel and a code rate far above 1 make the write-back of the aborted job
+    # one continuous stretch, which the cap of 2 keeps the decoder from breaking up.
+    b.params["BACKPRESSURE"] = 90
+    b.config.iterations = 2
+    b.add_carrier(0, 870, 4, default_channel(seed))
+    b.add_carrier(1, 120, 4, default_channel(seed + 1, cfo_hz=-500.0, delay=1))
+    anchor = decode_job(b, tb_size=480, num_rb=4, rb_start=0, proc=24, root=7, seed_idx=9)
+    aborted = decode_job(b, tb_size=24000, num_rb=24, rb_start=40, proc=25, ndi=1, root=277,
+                         n_cs=3, seed_idx=9)
+    other = decode_job(b, carrier=1, stream_index=2, tb_size=2000, num_rb=20, rb_start=30,
+                       proc=26, root=233, n_cs=9, seed_idx=10)
+    retx = decode_job(b, stream_index=2, tb_size=24000, num_rb=96, rb_start=4, modulation=2,
+                      proc=25, ndi=1, rv=2, root=1129, n_cs=8, seed_idx=9, after_cpl=2)
+    b.transmit(anchor)
+    tx = b.transmit(aborted)
+    b.transmit(other)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    for entry in (anchor, aborted, other):
+        b.admit(entry)
+    b.complete(anchor)
+
+    # The anchor leaves the front end as the big job enters it, so its completion marks the big
+    # job's start. Aim at the middle of code block 1's write-back by the budget, because later
+    # blocks can wait for the decoder and leave gaps between their write-backs.
+    first_written = block_staged_cycles(aborted.desc, 0)
+    write_back = write_back_cycles(aborted.desc, b.params["BACKPRESSURE"])
+    last_written = first_written + write_back
+    pause = first_written + 3 * write_back // 8
+    b.action_pause(pause, after_cpl=1)
+    b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
+    b.kill(aborted, rx.ABORTED)
+
+    b.complete(other)
+    b.admit(retx)
+    result = b.complete(retx)
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("abort_writeback: the retransmission must run NEW and pass")
+    b.notes.append("DEC_CTRL cap 2 and 90 %% DRAM backpressure; carrier 0 subframe 871 holds a"
+                   " QPSK job at M 4 (process 24) and, behind it in ring order, a QPSK job at"
+                   " M 24 with four code blocks (TB 24000 bits, code rate 3.5, process 25,"
+                   " NDI 1) whose write-back is paced by the write channel; carrier 1 holds a"
+                   " QPSK job on subframe 122 (process 26), admitted from the start;"
+                   " CAR_CTRL.ABORT of carrier 0 is written %d cycles after the first"
+                   " completion, the middle of code block 1's write-back by the budget (the"
+                   " job's write-back runs from %d to %d cycles after its front end starts"
+                   " at four blocks of equal length); the big job completes"
+                   " ABORTED and the carrier 1 job OK with its bytes; a retransmission to"
+                   " process 25 with NDI 1 (64QAM, M 96, rv 2) on subframe 872, posted after"
+                   " the abort's completion, runs NEW with NO_STORED_DATA"
+                   % (pause, first_written, last_written))
+    return b
+
+
+def case_late_decoding(seed):
+    b = CaseBuilder("late_decoding", seed)
+
+    # a longer subframe keeps subframe 461 in the RE store until the queued job has read it
+    b.params["SAMPLE_PERIOD"] = 4
+    b.config.iterations = 15
+    b.config.early_stop = False
+    b.add_carrier(0, 460, 3, default_channel(seed))
+    anchor = decode_job(b, tb_size=480, num_rb=4, rb_start=0, proc=16, root=7, seed_idx=11)
+    late = decode_job(b, tb_size=20000, num_rb=90, rb_start=10, proc=17, ndi=1, root=1049,
+                      n_cs=2, seed_idx=11, after_cpl=1)
+    queued = decode_job(b, tb_size=600, num_rb=6, rb_start=4, proc=19, root=61, n_cs=6,
+                        seed_idx=11, after_cpl=1)
+    for entry in (anchor, late, queued):
+        b.transmit(entry)
+    b.render()
+
+    # posted once the anchor completed, the job finds its subframe stored and the front end free,
+    # so posting is its dispatch; the deadline falls one code block into its decode
+    seg = coding.segment(late.desc.tb_size, late.desc.qm, late.desc.num_rb)
+    decode_start = block_staged_cycles(late.desc, 0) + max(seg.sizes) // 4
+    decode_end = decode_start + sum(decode_block_cycles(k, b.config.iterations) for k in seg.sizes)
+    late.deadline_rel = decode_start + decode_block_cycles(seg.sizes[0], b.config.iterations)
+    for entry in (anchor, late, queued):
+        b.admit(entry)
+    b.complete(anchor)
+    b.kill(late, rx.LATE)
+    b.complete(queued)
+    b.notes.append("DEC_CTRL cap 15 without early stop; a QPSK job at M 4 on subframe 461"
+                   " completes first; then a QPSK job at M 90 with four code blocks (TB 20000"
+                   " bits, process 17) is posted with a deadline %d cycles after posting, and a"
+                   " QPSK job at M 6 queued behind it; by the budget the big job's decode runs"
+                   " from %d to %d cycles after posting, so the deadline falls %d cycles into"
+                   " it and %d before its end; the big job completes LATE and the queued job OK"
+                   % (late.deadline_rel, decode_start, decode_end,
+                      late.deadline_rel - decode_start, decode_end - late.deadline_rel))
+    return b
+
+
+def case_retx_after_fetch_flush(seed):
+    b = CaseBuilder("retx_after_fetch_flush", seed)
+    b.add_carrier(0, 640, 6, default_channel(seed))
+    first = decode_job(b, stream_index=1, tb_size=1000, num_rb=2, rb_start=0, proc=52, ndi=1,
+                       root=7, seed_idx=12)
+    retx = decode_job(b, stream_index=2, tb_size=1000, num_rb=2, rb_start=40, proc=52, ndi=1,
+                      rv=1, root=13, n_cs=4, seed_idx=12, after_cpl=1)
+    third = decode_job(b, stream_index=5, tb_size=1000, num_rb=6, rb_start=24, proc=52, ndi=1,
+                       root=31, n_cs=8, seed_idx=12, after_cpl=2, after_sf=6)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.transmit(third, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    if b.complete(first).status != rx.CRC_FAIL:
+        raise AssertionError("retx_after_fetch_flush: the first transmission must fail")
+    b.admit(retx)
+    if retx.mode != "RETX" or b.decode_alone(retx) != rx.CRC_FAIL:
+        raise AssertionError("retx_after_fetch_flush: the retransmission must fail alone")
+    stored = b.table.entries[52].buffers
+    combined = rx.decode_soft(retx.desc, b.receive(retx), b.config, "RETX", stored)
+    if combined.status != rx.OK:
+        raise AssertionError("retx_after_fetch_flush: the retransmission must pass combined")
+    b.complete(retx, fetch_error=True)
+    b.proc_command(PROC_FLUSH, 52, after_cpl=2)
+    b.admit(third)
+    result = b.complete(third)
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("retx_after_fetch_flush: the third job must run NEW")
+    address = rx.harq_address(b.config, 52, 0)
+    b.params["ERR_READ_ADDR"] = "%x" % address
+    b.notes.append("process 52, NDI 1, TB 1000 bits: rv 0 at M 2 fails and leaves the process"
+                   " VALID; rv 1 at M 2 fails alone and passes combined, and its HARQ read at"
+                   " %x answers SLVERR once, so it completes CRC_FAIL with FETCH_ERROR and"
+                   " leaves the process VALID; PROC_CMD flush of process 52 after that"
+                   " completion; the third job (NDI 1, M 6, subframe 645) is posted at the"
+                   " marker of 645, a subframe after the flush, and passes as NEW with"
+                   " NO_STORED_DATA" % address)
+    return b
+
+
+def case_reset_busy(seed):
+    b = CaseBuilder("reset_busy", seed)
+    b.add_carrier(0, 700, 6, default_channel(seed))
+    first = decode_job(b, stream_index=1, tb_size=1496, num_rb=10, rb_start=0, proc=10, ndi=1,
+                       root=29, seed_idx=13)
+    caught = decode_job(b, stream_index=3, tb_size=20000, num_rb=100, rb_start=0, proc=11,
+                        ndi=1, root=1181, n_cs=1, seed_idx=13)
+    retx = decode_job(b, stream_index=5, tb_size=1496, num_rb=10, rb_start=40, proc=10, ndi=1,
+                      rv=1, root=29, seed_idx=14, after_cpl=1, after_sf=6)
+    reuse = decode_job(b, stream_index=5, tb_size=2000, num_rb=12, rb_start=60, proc=11, ndi=1,
+                       root=131, n_cs=5, seed_idx=14, after_cpl=1, after_sf=6)
+    tx = b.transmit(first)
+    b.transmit(caught)
+    b.transmit(retx, tx.tb_bits)
+    b.transmit(reuse)
+    b.render()
+
+    b.admit(first)
+    b.complete(first)
+    b.admit(caught)
+    b.lose(caught)
+    b.table.reset()
+
+    b.admit(retx)
+    b.admit(reuse)
+    for entry in (retx, reuse):
+        result = b.complete(entry)
+        if result.status != rx.OK or result.flags & (rx.RETX | rx.NO_STORED_DATA):
+            raise AssertionError("reset_busy: the jobs after the reset must run NEW and pass")
+
+    # while subframe 703 is received, so the reset waits for the big job's first master request
+    reset_at = b.subframe_cycles(3) + b.subframe_cycles() // 4
+    b.params["RESET_AT_CYCLE"] = reset_at
+    b.params["RESET_WHEN_BUSY"] = 1
+    b.notes.append("job 0 (process 10, NDI 1, subframe 701) completes and leaves process 10"
+                   " VALID; job 1, QPSK at M 100 with four code blocks on process 11, waits"
+                   " for subframe 703; the reset is due at cycle %d while 703 is received and"
+                   " is held until a master transaction is open, which is job 1's first HARQ"
+                   " write-back or output write, so job 1 ends without a completion and is not"
+                   " posted again; after the marker of 705 a retransmission to process 10 with"
+                   " NDI 1 and a new job on process 11 with NDI 1 both run NEW with RETX and"
+                   " NO_STORED_DATA clear and pass" % reset_at)
+    return b
+
+
+def case_qpsk_full_band(seed):
+    b = CaseBuilder("qpsk_full_band", seed)
+    b.add_carrier(0, 990, 2, default_channel(seed))
+    job = decode_job(b, tb_size=16000, num_rb=100, rb_start=0, proc=27, root=1187, n_cs=10,
+                     seed_idx=15)
+    b.transmit(job)
+    b.render()
+    b.admit(job)
+    result = b.complete(job)
+    if result.status != rx.OK or result.num_cb < 2:
+        raise AssertionError("qpsk_full_band: the job must pass with several code blocks")
+    b.notes.append("one QPSK job over the whole band (M 100 at RB 0), TB 16000 bits in three"
+                   " code blocks, code rate 0.56, 2000 output bytes")
+    return b
+
+
 CASES = {
     "qpsk_k40": case_qpsk_k40,
     "qpsk_small": case_qpsk_small,
@@ -851,6 +1109,12 @@ CASES = {
     "fetch_error": case_fetch_error,
     "cpl_write_error": case_cpl_write_error,
     "multi_job_subframe": case_multi_job_subframe,
+    "qam256_m75": case_qam256_m75,
+    "abort_writeback": case_abort_writeback,
+    "late_decoding": case_late_decoding,
+    "retx_after_fetch_flush": case_retx_after_fetch_flush,
+    "reset_busy": case_reset_busy,
+    "qpsk_full_band": case_qpsk_full_band,
 }
 
 

@@ -441,10 +441,12 @@ def case_files_follow_the_contract():
             for row in rows("params.txt"):
                 assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "BACKPRESSURE",
                                   "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE",
-                                  "RESET_AT_CYCLE", "CASE_NOTE"), (name, row)
+                                  "RESET_AT_CYCLE", "RESET_WHEN_BUSY", "CASE_NOTE"), (name, row)
             for row in rows("expect.txt"):
                 if int(row[0]) not in (rx.OK, rx.CRC_FAIL):
                     assert int(row[5]) == 0, (name, row)
+                if int(row[0]) == mkcase.NO_COMPLETION:
+                    assert "RESET_AT_CYCLE" in builder.params, (name, row)
             markers = [int(row[1], 16) & 1 for row in rows("carrier0.txt")]
             plan = builder.carriers[0]
             wanted = len(plan.grids) + 1 - len(plan.lost_markers)
@@ -477,6 +479,12 @@ def cases_expect_their_outcomes():
         "fetch_error": [1, 0],
         "cpl_write_error": [0, 0],
         "multi_job_subframe": [0, 0, 0],
+        "qam256_m75": [0],
+        "abort_writeback": [0, 10, 0, 0],
+        "late_decoding": [0, 6, 0],
+        "retx_after_fetch_flush": [1, 1, 0],
+        "reset_busy": [0, 255, 0, 0],
+        "qpsk_full_band": [0],
     }
     wanted_flags = {
         "qam16": [0x04],
@@ -491,6 +499,10 @@ def cases_expect_their_outcomes():
         "fetch_error": [0x00, 0x01],
         "cpl_write_error": [0x24, 0x04],
         "multi_job_subframe": [0x04] * 3,
+        "abort_writeback": [0x04, 0x00, 0x04, 0x04],
+        "late_decoding": [0x04, 0x00, 0x04],
+        "retx_after_fetch_flush": [0x00, 0x01, 0x04],
+        "reset_busy": [0x00, 0x00, 0x00, 0x00],
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
     with tempfile.TemporaryDirectory() as folder:
