@@ -25,7 +25,7 @@ run that covers each case, or says that none does yet.
      - A job for a subframe already overwritten, or for a carrier whose stream stops, is never dispatched, so it holds its slot and HARQ lock for ever.
      - serious
      - Every occupied slot's deadline is swept at least every 64 cycles, and a job whose subframe is older than the RE store's oldest is LATE at once.
-     - ``make top T=late_waiting``, ``make top T=late_old_subframe``, ``make unit T=ctl`` (deadline across the timer wrap); a deadline passing during the decode is not tested
+     - ``make top T=late_waiting``, ``make top T=late_old_subframe``, ``make top T=late_decoding`` (deadline passes during the decode), ``make unit T=ctl`` (deadline across the timer wrap)
    * - R3
      - Reducing ``q*m*(m+1)`` modulo N_ZC loses the factor of two, so about half the reference elements are negated (M = 1, N_ZC = 11, q = 1, m = 3).
      - serious
@@ -50,7 +50,7 @@ run that covers each case, or says that none does yet.
      - A reset while a slot owns a process leaves the lock set for ever, and random process-table contents at power-up give false PROCESS_BUSY or ILLEGAL.
      - serious
      - The process table is cleared by a sweep after reset while admission and process commands wait, and no bus request is issued before the sweeps end.
-     - ``make top T=reset_mid`` (reset with a process owned, an access on each port in the first cycle after it), ``make unit T=harq``
+     - ``make top T=reset_mid`` (reset with a process owned, an access on each port in the first cycle after it), ``make top T=reset_busy`` (reset with a write-back burst open), ``make unit T=harq``
    * - R8
      - Halting the completion ring on an error response drops that completion and every later one.
      - serious
@@ -70,7 +70,7 @@ run that covers each case, or says that none does yet.
      - A kill in the middle of a write-back burst leaves an AW without its W beats and stops the shared W channel.
      - minor
      - A requester issues an AW only when the whole burst is in its own buffer.
-     - ``make unit T=harq`` and ``make unit T=crc`` (kills with bursts issued); ``mh_bus`` W-order assertion; a carrier abort with a write-back outstanding is not tested at the top level
+     - ``make unit T=harq`` and ``make unit T=crc`` (kills with bursts issued); ``make top T=abort_writeback`` (abort lands inside a write-back burst; the other carrier's job is unchanged)
    * - R12
      - 440-beat code-block areas make code block 1's bursts cross 4 KB.
      - minor

@@ -32,12 +32,16 @@ The specification is `doc/interface.rst`, the design is described in
 - Descriptor validation with each ILLEGAL kind rejected before it takes a slot
   or a process, PROCESS_BUSY, HARQ NEW, RETX and DISABLED modes, host flush,
   disable and enable, also on a process owned by a waiting job.
-- The kill path: carrier abort, deadlines while waiting, a subframe already
+- 256QAM at M = 75 (radix 5) with saturated soft values, and a full-band
+  QPSK job.
+- The kill path: carrier abort while jobs wait and while a HARQ write-back is
+  in flight, deadlines while waiting and during the decode, a subframe already
   gone from the RE store, a bad subframe after a lost marker, a muted carrier
-  reported as CRC_FAIL, a HARQ read error decoded uncombined, a completion
-  write error retried.
-- A reset in the middle of traffic, with an access on the register and carrier
-  ports in the first cycle after it, from random initial state.
+  reported as CRC_FAIL, a HARQ read error decoded uncombined (also followed by
+  a flush), a completion write error retried.
+- A reset in the middle of traffic, also with a memory burst open, with an
+  access on the register and carrier ports in the first cycle after it, from
+  random initial state.
 - The reduced build (`ENABLE_256QAM = 0`, `ENABLE_ENC = 0`) passes lint.
 
 The turbo decoder runs one engine, and the encoder is not built; see the known
