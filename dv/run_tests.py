@@ -59,6 +59,8 @@ def main():
         name, case = entry[0], entry[1] if len(entry) > 1 else entry[0]
         plusargs = " ".join(entry[2:])
         jobs.append((f"top/{name}", ["make", "-s", "top", f"T={case}", f"NAME={name}", f"PLUSARGS={plusargs}"]))
+    if top_tests():
+        jobs.append(("top/testbench_selftest", ["make", "-s", "top_selftest"]))
     jobs = [job for job in jobs if args.filter in job[0]]
 
     # the shared top-level simulator is built once before the cases run
