@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
 
-.PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth
+.PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth formal
 
 all: lint test elab
 
@@ -55,3 +55,6 @@ mutants-eqy:
 # unit synthesis and slow-corner timing with the OpenROAD flow scripts (outside CI)
 synth:
 	$(MAKE) -f syn/synth.mk UNIT=$(or $(UNIT),mh_bdm)
+
+formal:
+	TMPDIR=/tmp $(MAKE) -C dv/formal all

@@ -1089,6 +1089,15 @@ def case_qpsk_full_band(seed):
     return b
 
 
+def case_illegal_ring2(seed):
+    # the completions of case_illegal through a two-entry completion ring, where
+    # four held completions reach past the ring index wrap
+    builder = case_illegal(seed)
+    builder.params["CPL_LOG2"] = 1
+    builder.notes.append("completion ring of two entries")
+    return builder
+
+
 CASES = {
     "qpsk_k40": case_qpsk_k40,
     "qpsk_small": case_qpsk_small,
@@ -1115,6 +1124,7 @@ CASES = {
     "retx_after_fetch_flush": case_retx_after_fetch_flush,
     "reset_busy": case_reset_busy,
     "qpsk_full_band": case_qpsk_full_band,
+    "illegal_ring2": case_illegal_ring2,
 }
 
 

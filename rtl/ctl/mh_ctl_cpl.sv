@@ -55,7 +55,6 @@ module mh_ctl_cpl
 
   entry_state_e [     N_OUT-1:0]                 state_r;
   cpl_t         [     N_OUT-1:0]                 data_r;
-  logic         [     N_OUT-1:0][RING_IDX_W-1:0] idx_r;
   logic         [     N_OUT-1:0][AXI_ADDR_W-1:0] addr_r;
   logic         [     N_OUT-1:0][   TRIES_W-1:0] tries_r;
   logic         [     N_OUT-1:0]                 retried_r;
@@ -93,12 +92,19 @@ module mh_ctl_cpl
   assign w_done = o_w_valid && i_w_ready;
   assign retire = (state_r[head_r] == E_OKAY);
 
-  // an entry is written only while the ring has room for it
+  // an entry is written only while the ring has room for it; its distance from
+  // the consumer is counted through the published entries and its place behind
+  // the head, because with a two-entry ring four held completions reach past the
+  // index wrap and a modular distance would call the fifth one free
+  logic [RING_IDX_W-1:0] published;
+
+  assign published = (prod_r - i_cpl_cons) & ring_wrap_mask(i_cpl_size);
+
   always_comb begin
     for (int e = 0; e < N_OUT; e++) begin
-      logic [RING_IDX_W-1:0] ahead;
-      ahead = (idx_r[e] - i_cpl_cons) & ring_wrap_mask(i_cpl_size);
-      has_room[e] = (32'(ahead) < (32'd1 << i_cpl_size));
+      logic [ENTRY_W-1:0] behind;
+      behind = ENTRY_W'(e) - head_r;
+      has_room[e] = (32'(published) + 32'(behind)) < (32'd1 << i_cpl_size);
     end
   end
 
@@ -124,7 +130,6 @@ module mh_ctl_cpl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= '{default: E_FREE};
-      idx_r <= '0;
       addr_r <= '0;
       tries_r <= '0;
       retried_r <= '0;
@@ -139,7 +144,6 @@ module mh_ctl_cpl
     end else begin
       if (take) begin
         state_r[alloc_r] <= E_WAIT;
-        idx_r[alloc_r] <= alloc_idx_r;
         addr_r[alloc_r] <= ring_addr(i_cpl_base, alloc_idx_r, i_cpl_size);
         tries_r[alloc_r] <= '0;
         retried_r[alloc_r] <= 1'b0;

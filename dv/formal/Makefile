@@ -1,0 +1,74 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+SBY ?= sby
+VERILATOR ?= verilator
+BUILD := ../../build/formal
+RTL := ../../rtl
+VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+
+.PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 sim sim_bus sim_harq_table lint clean
+
+all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2
+
+# sby exits non-zero on a failed, unknown or errored task, so make stops there
+bus:
+	$(SBY) -f --prefix $(BUILD)/mh_bus mh_bus.sby
+
+harq_table: $(BUILD)/mh_pkg_small.sv
+	$(SBY) -f --prefix $(BUILD)/mh_harq_table mh_harq_table.sby
+
+ctl_fetch:
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_fetch mh_ctl_fetch.sby
+
+ctl_cpl:
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby prove progress cover
+
+# a two-entry completion ring; this check fails on the current writer
+ctl_cpl_ring2:
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby ring2
+
+# table of eight processes for the runs from reset
+$(BUILD)/mh_pkg_small.sv: $(RTL)/common/mh_pkg.sv
+	@mkdir -p $(BUILD)
+	sed -e 's/N_PROCESSES = 2048;/N_PROCESSES = 8;/' -e 's/PROC_W = 11;/PROC_W = 3;/' $< > $@
+	@grep -q 'N_PROCESSES = 8;' $@ && grep -q 'PROC_W = 3;' $@
+
+# concurrent forms of the properties under random stimulus
+sim: sim_bus sim_harq_table
+
+sim_bus:
+	@mkdir -p $(BUILD)/sim_bus
+	$(VERILATOR) $(VFLAGS) $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
+	  $(RTL)/bus/mh_bus_arb.sv $(RTL)/bus/mh_bus.sv mh_bus_formal.sv tb_mh_bus_formal.sv \
+	  --top-module tb_mh_bus_formal -Mdir $(BUILD)/sim_bus/obj > $(BUILD)/sim_bus/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/sim_bus/build.log; exit 1)
+	cd $(BUILD)/sim_bus && ./obj/Vtb_mh_bus_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
+	@grep -q "TEST PASSED" $(BUILD)/sim_bus/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/sim_bus/sim.log
+
+sim_harq_table:
+	@mkdir -p $(BUILD)/sim_harq_table
+	$(VERILATOR) $(VFLAGS) $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
+	  $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
+	  tb_mh_harq_table_formal.sv --top-module tb_mh_harq_table_formal \
+	  -Mdir $(BUILD)/sim_harq_table/obj > $(BUILD)/sim_harq_table/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/sim_harq_table/build.log; exit 1)
+	cd $(BUILD)/sim_harq_table && ./obj/Vtb_mh_harq_table_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
+	@grep -q "TEST PASSED" $(BUILD)/sim_harq_table/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/sim_harq_table/sim.log
+
+# the concurrent forms of every wrapper must at least build
+lint:
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
+	  $(RTL)/bus/mh_bus_arb.sv $(RTL)/bus/mh_bus.sv mh_bus_formal.sv --top-module mh_bus_formal
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
+	  $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
+	  --top-module mh_harq_table_formal
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
+	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_fetch.sv mh_ctl_fetch_formal.sv \
+	  --top-module mh_ctl_fetch_formal
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
+	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_formal.sv +define+PROGRESS \
+	  --top-module mh_ctl_cpl_formal
+
+clean:
+	rm -rf $(BUILD)
