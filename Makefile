@@ -41,6 +41,8 @@ clean:
 	rm -rf $(BUILD)
 
 -include dv/top/top.mk
+# long measurements, outside CI
+-include dv/perf/perf.mk
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)

@@ -440,7 +440,7 @@ def case_files_follow_the_contract():
                     assert row[3] == "P" and len(row) == 5 and row[4].isdigit(), (name, row)
             for row in rows("params.txt"):
                 assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "BACKPRESSURE",
-                                  "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE",
+                                  "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE", "CPL_LOG2",
                                   "RESET_AT_CYCLE", "RESET_WHEN_BUSY", "CASE_NOTE"), (name, row)
             for row in rows("expect.txt"):
                 if int(row[0]) not in (rx.OK, rx.CRC_FAIL):
@@ -465,6 +465,7 @@ def cases_expect_their_outcomes():
         "qpsk_multi_cb": [0],
         "qpsk_retx": [1, 0],
         "illegal": [0] + [2] * 17 + [3, 2],
+        "illegal_ring2": [0] + [2] * 17 + [3, 2],
         "qpsk_4car": [0] * 4,
         "reset_mid": [0, 0, 0],
         "qam16": [0],

@@ -1,0 +1,19 @@
+PYTHON ?= python3
+VERILATOR ?= verilator
+BUILD ?= build
+PERF_DIR := $(BUILD)/perf/bler
+# two cores at most, the machine is shared
+PERF_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+BLER_ARGS ?=
+
+.PHONY: bler-rtl
+
+bler-rtl:
+	@mkdir -p $(PERF_DIR)
+	$(PYTHON) dv/perf/bler/gen.py $(PERF_DIR) $(BLER_ARGS)
+	$(VERILATOR) $(PERF_VFLAGS) -f rtl/mh.f dv/perf/bler/tb_bler.sv --top-module tb_bler \
+	  -Mdir $(PERF_DIR)/obj > $(PERF_DIR)/build.log 2>&1 || (tail -30 $(PERF_DIR)/build.log; exit 1)
+	cd $(PERF_DIR) && ./obj/Vtb_bler +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
+	@grep -q "TEST PASSED" $(PERF_DIR)/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(PERF_DIR)/sim.log
+	$(PYTHON) dv/perf/bler/check.py $(PERF_DIR)

@@ -81,7 +81,8 @@ named in its output; the list is empty at present.
 | Demapper against NumPy max-log | within 1 LSB | `make unit T=demap` |
 | Decoder cycles per block, one engine, six iterations | 911 (K = 40), 6,639 (K = 528), 74,258 (K = 6,144) | `make unit T=tdec` |
 | Kill of 64 waiting jobs, 120-cycle memory | last completion 2,040 cycles after the abort | `make unit T=ctl` |
-| Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | 10 % BLER at about 0.43 dB Eb/N0 (300 blocks per point) | `make bler-model` |
+| Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | 10 % BLER at about 0.43 dB Eb/N0 (1,000 blocks per point) | `make bler-model` |
+| RTL decoder BLER at 0.43 dB over 300 fixed-seed blocks (requirement: at most 15 %) | 38.7 %, float model 11.7 % on the same blocks; the RTL reaches 10 % near 0.54 dB | `make bler-rtl` |
 | Protocol models | 2,475,024 and 65,267 states, no error | `make model` |
 | Deliberate one-line faults | 30 rows: 27 caught by their test, 3 proved equivalent with eqy | `make mutants`, `make mutants-eqy` |
 | Unit synthesis, ASAP7 slow corner, before placement, 2.504 ns | 12 of 13 units meet timing; mh_tdec misses by 15 ps on one endpoint | `make synth UNIT=<module>`, table in `syn/README.rst` |
@@ -102,7 +103,11 @@ named in its output; the list is empty at present.
   and no layout has been run. The stock one-read-one-write macros are at most
   128 words deep, so mh_rrec maps to 312 macros and mh_fft to 34; a deeper
   two-port memory or an RTL change is needed before layout.
-- The RTL's BLER at the model's 10 % point has not been measured.
+- The RTL decoder misses the BLER target: 38.7 % at the model's 10 % point
+  against at most 15 %, about 0.1 dB worse than the float model and one more
+  iteration on average (`make bler-rtl`, which fails). The cause is not found
+  yet; the window of 32 and the extrinsic width are suspects. The decoder unit
+  test prints the same loss as a known issue at moderate SNR.
 - No SymbiYosys proofs and no coverage run exist yet.
 - With an all-zero TB CRC start, all-zero decisions pass the CRC. Only a code
   block without any non-zero soft value is caught (ALL_ZERO); a parity-only
