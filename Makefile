@@ -48,7 +48,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS)
 
 bler-model:
-	$(PYTHON) dv/model/bler.py --k 6144 --ebn0 0.3 0.4 0.45 0.5 --blocks 300 --iterations 8
+	$(PYTHON) dv/model/bler.py --k 6144 --ebn0 0.40 0.42 0.44 --blocks 1000 --iterations 8
 
 mutants-eqy:
 	@awk '!/^#/ && NF { print $$1, $$2 }' dv/mutants_equivalent.txt | while read id top; do \
