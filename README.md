@@ -51,7 +51,8 @@ issues.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy
 and SciPy, and rumur for the protocol models. `.ci/run` installs SciPy when it
-is missing and runs lint, elaboration, the tests and the mutants.
+is missing and runs lint, elaboration, the tests, the formal proofs and the
+mutants.
 
 | command | what it does |
 |---|---|
@@ -59,6 +60,7 @@ is missing and runs lint, elaboration, the tests and the mutants.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
+| `make formal` | SymbiYosys proofs: bus routing and W order, process-table ownership, descriptor and completion ring order (`dv/formal/README.rst`) |
 | `make model` | the two Murphi models of the HARQ protocol, and three broken copies that must fail |
 | `make unit T=<name>` | one unit test from `dv/unit/<name>` |
 | `make top T=<name>` | one top-level case from `dv/top/tests.txt` |
@@ -108,7 +110,9 @@ named in its output; the list is empty at present.
   iteration on average (`make bler-rtl`, which fails). The cause is not found
   yet; the window of 32 and the extrinsic width are suspects. The decoder unit
   test prints the same loss as a known issue at moderate SNR.
-- No SymbiYosys proofs and no coverage run exist yet.
+- No coverage run exists yet. The formal proofs cover the bus, the process
+  table and the two ring writers; that every accepted job completes, and that
+  every exit releases its HARQ lock, are shown by simulation only.
 - With an all-zero TB CRC start, all-zero decisions pass the CRC. Only a code
   block without any non-zero soft value is caught (ALL_ZERO); a parity-only
   transmission that decodes to zeros would still report OK.
