@@ -780,4 +780,14 @@ module mh_bdm
   // statistics: a code block leaves the decoder
   assign stat_cb = bits_valid && bits_ready && bits.last;
 
+`ifndef SYNTHESIS
+  a_no_request_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !init_done |-> !o_axi_arvalid && !o_axi_awvalid);
+  a_carriers_ready_out_of_reset :
+  assert property (@(posedge i_clk) o_car_tready == {N_CARRIERS{i_rst_n}});
+  a_kill_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_valid |-> !$isunknown(kill_slot));
+`endif
+
 endmodule
