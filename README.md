@@ -107,9 +107,13 @@ named in its output; the list is empty at present.
   two-port memory or an RTL change is needed before layout.
 - The RTL decoder misses the BLER target: 38.7 % at the model's 10 % point
   against at most 15 %, about 0.1 dB worse than the float model and one more
-  iteration on average (`make bler-rtl`, which fails). The cause is not found
-  yet; the window of 32 and the extrinsic width are suspects. The decoder unit
-  test prints the same loss as a known issue at moderate SNR.
+  iteration on average (`make bler-rtl`, which fails). A bit-exact fixed-point
+  copy of the decoder places the loss in the backward start metric of each
+  32-step window, a guess in the first iteration and handed off afterwards:
+  windows of 64 would lose 74 of the 300 blocks instead of 116, a full
+  backward pass 43. Longer backward training costs about 32 cycles per
+  half-iteration against the M + W + 32 budget, so the fix is open. The
+  decoder unit test prints the same loss as a known issue at moderate SNR.
 - No coverage run exists yet. The formal proofs cover the bus, the process
   table and the two ring writers; that every accepted job completes, and that
   every exit releases its HARQ lock, are shown by simulation only.
