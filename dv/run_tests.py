@@ -55,20 +55,32 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     jobs = [("model/selftest", ["python3", "dv/model/selftest.py"])]
     jobs += [(f"unit/{name}", ["make", "-s", "unit", f"T={name}"]) for name in unit_tests()]
-    for entry in top_tests():
+    top = top_tests()
+    for entry in top:
         name, case = entry[0], entry[1] if len(entry) > 1 else entry[0]
         plusargs = " ".join(entry[2:])
         jobs.append((f"top/{name}", ["make", "-s", "top", f"T={case}", f"NAME={name}", f"PLUSARGS={plusargs}"]))
-    if top_tests():
+    if top:
         jobs.append(("top/testbench_selftest", ["make", "-s", "top_selftest"]))
     jobs = [job for job in jobs if args.filter in job[0]]
 
-    # the shared top-level simulator is built once before the cases run
-    if any(name.startswith("top/") for name, _ in jobs):
-        subprocess.run(["make", "-s", "top-build"], cwd=ROOT)
-
     known = known_failures()
     passed, failed, known_failed = [], [], []
+
+    # the shared top-level simulator is built once before the cases run; when it
+    # does not build, every top-level test fails here rather than rebuild in parallel
+    if any(name.startswith("top/") for name, _ in jobs):
+        build_log = log_dir / "top_build.log"
+        with open(build_log, "w") as handle:
+            built = subprocess.run(["make", "-s", "top-build"], cwd=ROOT, stdout=handle,
+                                   stderr=subprocess.STDOUT).returncode == 0
+        if not built:
+            for name, _ in jobs:
+                if name.startswith("top/"):
+                    failed.append(name)
+                    print(f"{'FAIL':18s} {name:32s} {0.0:7.1f} s  {build_log.relative_to(ROOT)}", flush=True)
+            jobs = [job for job in jobs if not job[0].startswith("top/")]
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         futures = [pool.submit(run, name, cmd, log_dir) for name, cmd in jobs]
         for future in concurrent.futures.as_completed(futures):

@@ -37,9 +37,20 @@ OPERATORS = [
 ]
 
 
+def file_list(listing):
+    """Source files of a .f list, nested -f lists included, relative to the repository."""
+    files = []
+    for line in (ROOT / listing).read_text().splitlines():
+        line = line.strip()
+        if line.startswith("-f "):
+            files += file_list(line[3:].strip())
+        elif line.endswith(".sv"):
+            files.append(line)
+    return files
+
+
 def rtl_files(unit):
-    listing = ROOT / "rtl" / unit / f"{unit}.f"
-    return [line.strip() for line in listing.read_text().splitlines() if line.strip().endswith(".sv")]
+    return file_list(f"rtl/{unit}/{unit}.f")
 
 
 def candidates(unit):
@@ -58,7 +69,7 @@ def candidates(unit):
                 continue
             if re.match(r"^(input|output|logic|localparam|parameter|typedef|import|module|endmodule|\.)", stripped):
                 continue
-            if "<=" not in stripped and "=" not in stripped and "if" not in stripped:
+            if "=" not in stripped and "if" not in stripped:
                 continue
             if any(old in line.split("//")[0] for old, _ in OPERATORS):
                 lines.append(f"{path}:{number}")
@@ -122,6 +133,21 @@ def equivalent_rows():
     return proofs
 
 
+def apply_row(lines, row):
+    """The file's lines with the row's fault applied, or None when its line is gone.
+
+    A line that moved since the draw is followed when its text is still unique."""
+    number = int(row["line"]) - 1
+    if number >= len(lines) or row["old"] not in lines[number]:
+        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
+    lines = list(lines)
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    return lines
+
+
 def run(args):
     rows = read_table()
     selected = [row for row in rows if not args.ids or row["id"] in args.ids]
@@ -142,61 +168,39 @@ def run(args):
 
 
 def run_one(row):
-    if True:
-        work = ROOT / "build" / "mutants" / row["id"]
-        if work.exists():
-            shutil.rmtree(work)
-        work.mkdir(parents=True)
-        for item in ["rtl", "dv", "sw", "Makefile"]:
-            source = ROOT / item
-            if source.is_dir():
-                shutil.copytree(source, work / item)
-            elif source.exists():
-                shutil.copy(source, work / item)
-        target = work / row["file"]
-        lines = target.read_text().splitlines(keepends=True)
-        number = int(row["line"]) - 1
-        if row["old"] not in lines[number]:
-            # the line moved: follow it when its text is still unique in the file
-            matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-            if len(matches) != 1:
-                print(f"{row['id']}: line gone since the draw, row stale", flush=True)
-                return "stale"
-            number = matches[0]
-        lines[number] = lines[number].replace(row["old"], row["new"], 1)
-        target.write_text("".join(lines))
-        test = row["test"]
-        kind, _, name = test.partition("/")
-        command = ["make", "-s", kind, f"T={name}"]
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True)
-        binary = list((work / "build" / kind / name / "obj").glob("V*"))
-        if not binary:
-            verdict = "does not build"
-        elif result.returncode != 0:
-            verdict = "killed"
-        else:
-            verdict = "SURVIVED"
-        print(f"{row['id']:>3} {verdict:15s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}  [{test}]",
-              flush=True)
-        if verdict == "does not build":
-            print(result.stdout[-2000:], result.stderr[-2000:])
-        shutil.rmtree(work, ignore_errors=True)
-        return verdict
-
-
-def design_files():
-    files = []
-
-    def expand(listing):
-        for line in (ROOT / listing).read_text().split("\n"):
-            line = line.strip()
-            if line.startswith("-f "):
-                expand(line[3:].strip())
-            elif line.endswith(".sv"):
-                files.append(line)
-
-    expand("rtl/mh.f")
-    return files
+    work = ROOT / "build" / "mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in ["rtl", "dv", "sw", "Makefile"]:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item)
+        elif source.exists():
+            shutil.copy(source, work / item)
+    target = work / row["file"]
+    lines = apply_row(target.read_text().splitlines(keepends=True), row)
+    if lines is None:
+        print(f"{row['id']}: line gone since the draw, row stale", flush=True)
+        return "stale"
+    target.write_text("".join(lines))
+    test = row["test"]
+    kind, _, name = test.partition("/")
+    command = ["make", "-s", kind, f"T={name}"]
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    binary = list((work / "build" / kind / name / "obj").glob("V*"))
+    if not binary:
+        verdict = "does not build"
+    elif result.returncode != 0:
+        verdict = "killed"
+    else:
+        verdict = "SURVIVED"
+    print(f"{row['id']:>3} {verdict:15s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}  [{test}]",
+          flush=True)
+    if verdict == "does not build":
+        print(result.stdout[-2000:], result.stderr[-2000:])
+    shutil.rmtree(work, ignore_errors=True)
+    return verdict
 
 
 def eqy(args):
@@ -205,16 +209,15 @@ def eqy(args):
     work = ROOT / "build" / "eqy" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
-    matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(matches) != 1:
-        print(f"{row['id']}: line not found once")
+    lines = apply_row((ROOT / row["file"]).read_text().splitlines(keepends=True), row)
+    if lines is None:
+        print(f"{row['id']}: line gone since the draw")
         return 1
-    lines[matches[0]] = lines[matches[0]].replace(row["old"], row["new"], 1)
     gate_file = work / pathlib.Path(row["file"]).name
     gate_file.write_text("".join(lines))
-    gold = [str(ROOT / name) for name in design_files()]
-    gate = [str(gate_file) if name == row["file"] else str(ROOT / name) for name in design_files()]
+    sources = file_list("rtl/mh.f")
+    gold = [str(ROOT / name) for name in sources]
+    gate = [str(gate_file) if name == row["file"] else str(ROOT / name) for name in sources]
     config = work / "mutant.eqy"
     config.write_text(
         "[gold]\n"
