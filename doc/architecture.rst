@@ -167,25 +167,141 @@ Turbo decoder
 -------------
 
 mh_tdec runs ``P`` engines, the largest power of two up to the engine count
-that divides K and leaves ``M = K/P >= 32`` steps per engine. Bank ``b`` holds
-trellis indices ``bM`` to ``bM + M - 1``. For a QPP interleaver ``pi(jM + t)``
-and ``pi(t)`` are congruent modulo M, so in both half-iterations every engine
-uses one bank offset, and contention-freedom makes the banks distinct. Each
-engine generates ``pi(i + 1) = pi(i) + g(i) mod K`` and ``g(i + 1) = g(i) +
-2*f2 mod K`` with modular adds. This is the multiplier-free recursion of
+(16 in the default build) that divides K and leaves ``M = K/P >= 32`` steps per
+engine, so ``P = 1`` at K = 40, ``P = 8`` at K = 256 and ``P = 16`` from K =
+512 up (``M = 33`` at K = 528, ``M = 384`` at K = 6,144). Bank ``b`` holds
+trellis indices ``bM`` to ``bM + M - 1``. In the natural half-iteration engine
+``j`` handles index ``jM + t`` in bank ``j`` at offset ``t``. In the
+interleaved half-iteration engine ``j`` handles interleaved step ``i = jM + t``,
+whose natural index ``pi(i)`` lies in bank ``floor(pi(i)/M)`` at offset
+``pi(i) mod M``. For a QPP interleaver ``pi(jM + t)`` and ``pi(t)`` are
+congruent modulo M, so every engine uses one offset in every cycle, and
+contention-freedom makes the sixteen banks distinct, so the crossbar carries a
+permutation. This is the contention-free banking with variable parallelism of
 "Design and Implementation of Turbo Decoder for 4G standards IEEE 802.16e and
-LTE" (interleaver optimization), which also describes the contention-free
-banking with variable parallelism used here.
+LTE".
 
-Each engine computes one trellis step per cycle with radix-2 add-compare-select
-and modulo-normalized metrics, over sliding windows of 32 with state-metric
-hand-off between iterations. Extrinsic values are scaled by the register value
-in eighths. Hard decisions are written every half-iteration into a
-double-buffered store, which a CRC engine reads 16 bits per cycle during the
-next half-iteration, so a passing CRC stops the decode at the end of that
-half-iteration. An all-zero check records while loading whether any received
-LLR outside the fillers is non-zero, and a block without one is reported as
-failed.
+Addresses come from the multiplier-free recursion of the same document:
+``pi(i + 1) = pi(i) + g(i)`` and ``g(i + 1) = g(i) + 2*f2``, both modulo K,
+with ``g(i) = f1 + f2 + 2*f2*i mod K``. Inside a window the reads run
+downwards, on ``pi(i - 1) = pi(i) - g(i - 1)`` and ``g(i - 1) = g(i) - 2*f2``,
+seeded at the top of each window by the ascending recursion running one window
+ahead. The seeds at ``i = jM`` need only few-bit products, and the setup of a
+block overlaps the previous block.
+
+The input memory has two buffers, one loading from mh_harq at four steps per
+cycle while the other is decoded. Each buffer has one single-port memory per
+bank, with words of four steps aligned to the bank's first step. A
+realignment register per bank takes the group of four that straddles two
+banks when M is not a multiple of 4. The systematic plane is read through the
+crossbar and the parity planes are read directly. The extrinsic memory holds
+one 16-lane word per offset (384 words of sixteen 8-bit values and a parity bit
+per lane), read and written at full rate on register-file macros.
+
+Each engine computes one trellis step per cycle. All engines of a block run in
+lockstep, so the decoder is one sequencer with sixteen datapath lanes. Each
+lane has three recursions: a forward unit, a training backward unit and a
+backward unit that also forms the LLRs. Windows are ``W = 32`` steps from the
+start of the engine's segment, the last window of a segment being shorter when
+M is not a multiple of 32. Each window is read from memory top-down, so the
+training unit runs on the live read. While window ``w + 1`` is read and
+trained, the forward unit runs up over window ``w`` from a buffer, and the
+backward unit runs down over window ``w - 1`` with the stored forward metrics.
+The buffer holds three windows of inputs and forward metrics, and the first
+LLR of a half-iteration leaves about ``2W`` cycles after its first read.
+
+A half-iteration reads each offset once. The next half-iteration's reads start
+as soon as the current half-iteration's reads end. A flag per offset and per
+half-iteration records that the offset has been written, and the next
+half-iteration's reader stalls, for all lanes together, until the offset it
+needs has been written. Only the reader stalls. The forward, training and
+backward units of the half-iteration in flight each have their own window
+sequencer and always run to completion, because the value the reader waits
+for comes from them. A half-iteration costs M cycles plus these stalls and the
+window latency, at most ``M + 2W + 32``.
+
+Arithmetic
+~~~~~~~~~~
+
+The decoder is specified bit for bit by the rules below, and the fixed-point
+model in ``dv/model/tdec_fixed.py`` follows them. The results do not depend on
+stalls or on the cycle schedule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - quantity
+     - definition
+   * - inputs
+     - ``ys(i)``, ``yp1(i)``, ``yp2(i)`` for ``i < K``, 6-bit LLRs, positive for bit 0; the ``F`` filler positions of code block 0 have ``ys`` forced to +31 and arrive with ``yp1 = 0``
+   * - extrinsic
+     - ``E(i)``, 8-bit, limited to +-127, one value per natural index; every half-iteration reads and replaces all ``K`` values, and the first half-iteration of a block reads 0
+   * - a-priori sum
+     - natural half-iteration, step ``t``: ``s(t) = ys(t) + E(t)`` with parity ``yp1(t)``; interleaved half-iteration, step ``t``: ``s(t) = ys(pi(t)) + E(pi(t))`` with parity ``yp2(t)``
+   * - branch metric
+     - ``gamma(u, c) = (u = 0 ? s : 0) + (c = 0 ? p : 0)`` for input bit ``u`` and parity bit ``c``
+   * - state metrics
+     - 12-bit two's complement, every add modulo 2^12; ``max(a, b)`` is ``a`` when the 12-bit difference ``a - b`` is non-negative, else ``b``
+   * - forward
+     - ``alpha(t+1)[n] = max over the two branches into n of alpha(t)[m] + gamma``
+   * - backward
+     - ``beta(t)[m] = max over u of beta(t+1)[next(m, u)] + gamma(u, c(m, u))``
+   * - known state
+     - state 0 at 0, the seven other states at -512
+   * - equiprobable
+     - all eight states at 0
+   * - LLR
+     - ``L(t)`` is the 12-bit difference of the maxima over ``u = 0`` and over ``u = 1`` of ``alpha(t)[m] + gamma + beta(t+1)[next(m, u)]``, read as a signed value
+   * - extrinsic out
+     - ``x = (L(t) - s(t)) * SCALE`` with the 4-bit ``DEC_CTRL`` scale in eighths; ``E = (x + 4 - (x < 0 ? 1 : 0)) >> 3`` with an arithmetic shift, which rounds to nearest with ties away from zero; limited to +-127; written to natural index ``t`` or ``pi(t)``
+   * - decision
+     - bit 1 when ``L(t) < 0``, written to natural index ``t`` or ``pi(t)``
+   * - tail
+     - the encoder's three termination steps, run backwards from the known state at ``K + 3``; in a termination step state ``m`` has one branch, with input bit equal to its feedback and a single next state, and ``gamma`` uses the tail's systematic and parity LLRs of that encoder
+   * - forward start
+     - engine 0: the known state; engine ``j > 0``: engine ``j - 1``'s ``alpha`` at ``jM`` from the previous half-iteration of the same kind; equiprobable in the first iteration
+   * - forward inside an engine
+     - continuous over the engine's windows
+   * - window boundary store
+     - the backward unit leaves ``beta`` at the bottom of every window; that value serves the same boundary in the next half-iteration of the same kind; equiprobable in the first iteration
+   * - segment end
+     - engine ``P - 1``: the tail's ``beta(K)`` in every half-iteration; engine ``j < P - 1``: engine ``j + 1``'s ``beta`` at ``(j + 1)M`` from the previous half-iteration of the same kind; equiprobable in the first iteration
+   * - training
+     - for window ``w`` that is not the last of its segment, the training unit starts at the top of window ``w + 1`` from the stored metric of that boundary (the segment-end metric when window ``w + 1`` is the last), runs down over window ``w + 1`` and hands its ``beta`` to the backward unit at the top of window ``w``
+   * - last window
+     - the backward unit starts from the segment-end metric directly
+
+A stored or handed-off metric is kept as computed, modulo 2^12. Half-iterations
+are numbered from 1; odd ones are natural and even ones interleaved.
+
+Stopping and results
+~~~~~~~~~~~~~~~~~~~~
+
+Hard decisions are written every half-iteration in natural order, through the
+same crossbar, into one of three decision buffers in rotation. Each buffer is
+sixteen lane arrays of at most 384 bits, so no decision array reaches the size
+of a macro. The CRC engine reads a finished half-iteration's buffer 16 bits
+per cycle in natural order and checks the CB CRC with polynomial B (C > 1, over
+the whole block) or the TB CRC with polynomial A (C = 1, over the block after
+its fillers). At M = 384 that read takes as long as a half-iteration, so its
+verdict arrives while the half-iteration after next is already writing, and
+that is why two buffers are not enough.
+
+With early stop on, the first half-iteration ``h`` whose decisions pass ends
+the block. The half-iteration in flight is cancelled, the output is read from
+the buffer that passed, the block reports ``ceil(h/2)`` iterations and a
+passing CRC. Otherwise the block runs ``2N`` half-iterations for the cap ``N``,
+the output is the decisions of half-iteration ``2N``, the CRC result is that
+of those decisions, and the block reports ``N`` iterations. A block whose
+received LLRs outside the fillers are all zero is never stopped early and
+reports a failing CRC and the all-zero flag.
+
+The watchdog counts the cycles of a code block from its first read and ends
+the block when it reaches ``DEC_WATCHDOG``. A parity error in the input or
+extrinsic memory, or the watchdog, ends the code block at once and makes mh_ctl
+kill the job. A kill of the job in decode, or a HARQ rerun of the block being
+loaded, discards the block.
 
 Control
 -------

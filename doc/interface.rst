@@ -401,6 +401,9 @@ The ``TAG`` of the descriptor is not repeated; the host matches completions by
    * - 10
      - ABORTED
      - carrier abort
+   * - 11
+     - INPUT_ERROR
+     - bus error on the transport-block read of an encode job
 
 .. list-table::
    :header-rows: 1

@@ -90,7 +90,8 @@ package mh_pkg;
     ST_DECODER_TIMEOUT = 4'd7,
     ST_PARITY_ERROR = 4'd8,
     ST_OUTPUT_ERROR = 4'd9,
-    ST_ABORTED = 4'd10
+    ST_ABORTED = 4'd10,
+    ST_INPUT_ERROR = 4'd11
   } status_e;
 
   // reason carried on the kill path
@@ -208,6 +209,25 @@ package mh_pkg;
     seg_t seg;
     logic [AXI_ADDR_W-1:0] out_addr;
   } job_t;
+
+  // encode job as admitted by mh_ctl
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [CAR_W-1:0] carrier;
+    mod_e modulation;
+    logic [RB_W-1:0] num_rb;
+    logic [1:0] rv;
+    logic [TB_W-1:0] tb_size;
+    seg_t seg;
+    logic [AXI_ADDR_W-1:0] in_addr;
+    logic [AXI_ADDR_W-1:0] out_addr;
+  } enc_job_t;
+
+  // end of an encode job, mh_enc to mh_ctl
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    status_e status;
+  } enc_done_t;
 
   // ingress to fft, one time sample
   typedef struct packed {
