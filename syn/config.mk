@@ -21,8 +21,10 @@ export SYNTH_SLANG_ARGS = --unroll-limit=100000
 # memories.txt of the unit's build folder.
 export SYNTH_MEMORY_MAX_BITS = 65536
 
-# macros
-MH_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+# macros, every kind that the views in syn/ram can choose
+MH_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(MH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
