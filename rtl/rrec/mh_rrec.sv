@@ -48,7 +48,10 @@ module mh_rrec
     input  logic [     SLOT_W-1:0] i_kill_slot,
     output logic [N_JOB_SLOTS-1:0] o_busy,
 
-    // stalls from a bank conflict, for measurement
+    // staging slots holding a code block
+    output logic [STAGE_SLOT_W-1:0] o_stage_used,
+
+    // stalls from the staging macros, for measurement
     output logic o_conflict
 );
 
@@ -110,8 +113,12 @@ module mh_rrec
   cb_hdr_t [N_STAGE_SLOTS-1:0] ss_hdr_r;
   logic [N_STAGE_SLOTS-1:0][SETTLE_W-1:0] ss_settle_r;
   logic [N_STAGE_SLOTS-1:0] ss_abort_r;
-  logic [N_STAGE_SLOTS-1:0][BANK_ADDR_W-1:0] ss_clear_addr_r;
+  logic [N_STAGE_SLOTS-1:0][HALF_ADDR_W-1:0] ss_clear_addr_r;
+  logic [N_STAGE_SLOTS-1:0] ss_clear_done;
+  logic [N_STAGE_SLOTS-1:0] ss_owned_r;
   logic [N_STAGE_SLOTS-1:0] ss_abort;
+  logic [N_STAGE_SLOTS-1:0] ss_holds;
+  logic [STAGE_SLOT_W-1:0] stage_used;
   logic init_done_r;
 
   // drain order
@@ -125,6 +132,9 @@ module mh_rrec
   logic drain_parity_err;
   logic drain_rd_en;
   logic [BANK_ADDR_W-1:0] drain_rd_addr;
+  half_loc_t drain_loc;
+  logic drain_half_r;
+  logic [N_PLANES-1:0][N_BANKS-1:0][ENTRY_W-1:0] drain_rd_data;
 
   // accumulation
   logic acc_active;
@@ -137,22 +147,25 @@ module mh_rrec
   logic [N_LANES-1:0] rmw_valid_r;
   acc_req_t [N_LANES-1:0] rmw_req_r;
   logic rmw_slot_r;
-  logic [N_LANES-1:0] wr_valid_r;
-  acc_req_t [N_LANES-1:0] wr_req_r;
-  logic [N_LANES-1:0][ENTRY_W-1:0] wr_data_r;
-  logic wr_slot_r;
+  half_loc_t [N_LANES-1:0] req_loc;
+  half_loc_t [N_LANES-1:0] rmw_loc;
+  logic rmw_merged;
+  logic [N_LANES-1:0] rmw_write;
+  logic [N_LANES-1:0][WORD_W-1:0] rmw_word;
+  logic [N_LANES-1:0][WORD_W-1:0] rmw_new_word;
   logic [N_LANES-1:0][ENTRY_W-1:0] rmw_old;
+  logic [N_LANES-1:0][ENTRY_W-1:0] rmw_new;
   logic signed [STAGE_W:0] rmw_sum_wide;
   logic [N_LANES-1:0] rmw_parity_bad;
   logic inject_arm_r;
+  logic [WORD_W-1:0] inject_mask;
 
-  // memories
-  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0] ram_re;
-  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][BANK_ADDR_W-1:0] ram_raddr;
-  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][ENTRY_W-1:0] ram_rdata;
-  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0] ram_we;
-  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][BANK_ADDR_W-1:0] ram_waddr;
-  logic [N_STAGE_SLOTS-1:0][N_PLANES-1:0][N_BANKS-1:0][ENTRY_W-1:0] ram_wdata;
+  // memories, two macros per bank
+  logic [N_STAGE_SLOTS-1:0][N_BANKS-1:0][N_HALVES-1:0] ram_read;
+  logic [N_STAGE_SLOTS-1:0][N_BANKS-1:0][N_HALVES-1:0] ram_write;
+  logic [N_STAGE_SLOTS-1:0][N_BANKS-1:0][N_HALVES-1:0][HALF_ADDR_W-1:0] ram_addr;
+  logic [N_STAGE_SLOTS-1:0][N_BANKS-1:0][N_HALVES-1:0][WORD_W-1:0] ram_wdata;
+  logic [N_STAGE_SLOTS-1:0][N_BANKS-1:0][N_HALVES-1:0][WORD_W-1:0] ram_rdata;
 
   // segmentation
   mh_seg u_seg (
@@ -320,12 +333,30 @@ module mh_rrec
       .o_conflict (o_conflict)
   );
 
-  // read-modify-write of the accumulators
+  // Read-modify-write of the accumulators. The sum is written back in the cycle after the read,
+  // so the macro is free again for the next read. A v1 and v2 pair in one word is one access.
   always_comb begin
     for (int l = 0; l < N_LANES; l++) begin
-      rmw_old[l] = ram_rdata[rmw_slot_r][rmw_req_r[l].plane][rmw_req_r[l].bank];
+      rmw_loc[l] = locate(rmw_req_r[l].addr);
+      rmw_word[l] = ram_rdata[rmw_slot_r][rmw_req_r[l].bank][rmw_loc[l].half];
+      rmw_old[l] = rmw_word[l][rmw_req_r[l].plane*ENTRY_W+:ENTRY_W];
       rmw_parity_bad[l] = rmw_valid_r[l] && (^rmw_old[l]);
+      rmw_new[l] = with_parity(rmw_old[l][STAGE_W-1:0] + STAGE_W'(rmw_req_r[l].llr), 1'b0);
     end
+  end
+
+  assign rmw_merged = rmw_valid_r[1] && rmw_req_r[1].bank == rmw_req_r[0].bank &&
+      rmw_req_r[1].addr == rmw_req_r[0].addr;
+
+  assign rmw_write = {rmw_valid_r[1] && !rmw_merged, rmw_valid_r[0]};
+
+  always_comb begin
+    for (int l = 0; l < N_LANES; l++) begin
+      rmw_new_word[l] = rmw_word[l];
+      rmw_new_word[l][rmw_req_r[l].plane*ENTRY_W+:ENTRY_W] = rmw_new[l];
+    end
+    if (rmw_merged) rmw_new_word[0][rmw_req_r[1].plane*ENTRY_W+:ENTRY_W] = rmw_new[1];
+    rmw_new_word[0] = rmw_new_word[0] ^ inject_mask;
   end
 
   assign rmw_sum_wide = (STAGE_W + 1)'($signed(
@@ -337,28 +368,20 @@ module mh_rrec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rmw_valid_r  <= '0;
-      wr_valid_r   <= '0;
       inject_arm_r <= 1'b0;
     end else begin
       rmw_valid_r <= req_valid;
-      wr_valid_r  <= rmw_valid_r;
       if (i_parity_inject) inject_arm_r <= 1'b1;
-      else if (wr_valid_r[0]) inject_arm_r <= 1'b0;
+      else if (rmw_valid_r[0]) inject_arm_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     rmw_req_r  <= req;
     rmw_slot_r <= acc_slot_r;
-    wr_req_r   <= rmw_req_r;
-    wr_slot_r  <= rmw_slot_r;
-    for (int l = 0; l < N_LANES; l++) begin
-      wr_data_r[l] <= with_parity(
-          rmw_old[l][STAGE_W-1:0] + {{(STAGE_W - LLR_W) {rmw_req_r[l].llr[LLR_W-1]}}, rmw_req_r[l].llr},
-          1'b0
-      );
-    end
   end
+
+  assign inject_mask = WORD_W'(inject_arm_r) << (rmw_req_r[0].plane * ENTRY_W + STAGE_W);
 
   assign parity_err = init_done_r && (|rmw_parity_bad || drain_parity_err);
   assign parity_err_job = (|rmw_parity_bad) ? ss_job_r[rmw_slot_r] : ss_job_r[drain_slot_r];
@@ -371,35 +394,39 @@ module mh_rrec
 
   // memory ports
   always_comb begin
-    ram_re = '0;
-    ram_raddr = '0;
-    ram_we = '0;
-    ram_waddr = '0;
+    for (int l = 0; l < N_LANES; l++) req_loc[l] = locate(req[l].addr);
+    drain_loc = locate(drain_rd_addr);
+  end
+
+  always_comb begin
+    ram_read  = '0;
+    ram_write = '0;
+    ram_addr  = '0;
     ram_wdata = '0;
     for (int s = 0; s < N_STAGE_SLOTS; s++) begin
-      for (int p = 0; p < N_PLANES; p++) begin
-        for (int b = 0; b < N_BANKS; b++) begin
-          if (drain_rd_en && drain_slot_r == 1'(s)) begin
-            ram_re[s][p][b] = 1'b1;
-            ram_raddr[s][p][b] = drain_rd_addr;
+      for (int b = 0; b < N_BANKS; b++) begin
+        for (int h = 0; h < N_HALVES; h++) begin
+          if (drain_rd_en && drain_slot_r == 1'(s) && drain_loc.half == 1'(h)) begin
+            ram_read[s][b][h] = 1'b1;
+            ram_addr[s][b][h] = drain_loc.addr;
           end
           for (int l = 0; l < N_LANES; l++) begin
-            if (req_valid[l] && acc_slot_r == 1'(s) && req[l].plane == 2'(p) &&
-                req[l].bank == 2'(b)) begin
-              ram_re[s][p][b] = 1'b1;
-              ram_raddr[s][p][b] = req[l].addr;
+            if (req_valid[l] && acc_slot_r == 1'(s) && req[l].bank == 2'(b) &&
+                req_loc[l].half == 1'(h)) begin
+              ram_read[s][b][h] = 1'b1;
+              ram_addr[s][b][h] = req_loc[l].addr;
             end
-            if (wr_valid_r[l] && wr_slot_r == 1'(s) && wr_req_r[l].plane == 2'(p) &&
-                wr_req_r[l].bank == 2'(b)) begin
-              ram_we[s][p][b] = 1'b1;
-              ram_waddr[s][p][b] = wr_req_r[l].addr;
-              ram_wdata[s][p][b] = wr_data_r[l] ^ {inject_arm_r && l == 0, {STAGE_W{1'b0}}};
+            if (rmw_write[l] && rmw_slot_r == 1'(s) && rmw_req_r[l].bank == 2'(b) &&
+                rmw_loc[l].half == 1'(h)) begin
+              ram_write[s][b][h] = 1'b1;
+              ram_addr[s][b][h]  = rmw_loc[l].addr;
+              ram_wdata[s][b][h] = rmw_new_word[l];
             end
           end
           if (ss_r[s] == SS_CLEAR) begin
-            ram_we[s][p][b] = 1'b1;
-            ram_waddr[s][p][b] = ss_clear_addr_r[s];
-            ram_wdata[s][p][b] = '0;
+            ram_write[s][b][h] = 1'b1;
+            ram_addr[s][b][h]  = ss_clear_addr_r[s];
+            ram_wdata[s][b][h] = '0;
           end
         end
       end
@@ -409,16 +436,34 @@ module mh_rrec
   for (genvar s = 0; s < N_STAGE_SLOTS; s++) begin : g_slot
     mh_rrec_slot_ram u_ram (
         .i_clk  (i_clk),
-        .i_re   (ram_re[s]),
-        .i_raddr(ram_raddr[s]),
-        .o_rdata(ram_rdata[s]),
-        .i_we   (ram_we[s]),
-        .i_waddr(ram_waddr[s]),
-        .i_wdata(ram_wdata[s])
+        .i_en   (ram_read[s] | ram_write[s]),
+        .i_we   (ram_write[s]),
+        .i_addr (ram_addr[s]),
+        .i_wdata(ram_wdata[s]),
+        .o_rdata(ram_rdata[s])
     );
   end
 
-  // staging slot life cycle
+  always_ff @(posedge i_clk) begin
+    if (drain_rd_en) drain_half_r <= drain_loc.half;
+  end
+
+  always_comb begin
+    for (int p = 0; p < N_PLANES; p++) begin
+      for (int b = 0; b < N_BANKS; b++) begin
+        drain_rd_data[p][b] = ram_rdata[drain_slot_r][b][drain_half_r][p*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  // staging slot life cycle; the clear sweep writes both halves of a bank at once
+  always_comb begin
+    for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+      ss_clear_done[s] = ROW_W'(ss_clear_addr_r[s] >> GRP_W) == (ss_rows_r[s] - 1'b1) >> 1 &&
+          &ss_clear_addr_r[s][GRP_W-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < N_STAGE_SLOTS; s++) begin
@@ -455,7 +500,7 @@ module mh_rrec
           SS_DRAIN: if (ss_abort[s] || drain_done) ss_r[s] <= SS_CLEAR;
           SS_CLEAR: begin
             ss_clear_addr_r[s] <= ss_clear_addr_r[s] + 1'b1;
-            if (ss_clear_addr_r[s] == BANK_ADDR_W'({ss_rows_r[s] - 1'b1, 3'b111})) begin
+            if (ss_clear_done[s]) begin
               ss_r[s] <= SS_FREE;
               ss_clear_addr_r[s] <= '0;
             end
@@ -536,21 +581,46 @@ module mh_rrec
       .o_parity_err(drain_parity_err),
       .o_rd_en     (drain_rd_en),
       .o_rd_addr   (drain_rd_addr),
-      .i_rd_data   (ram_rdata[drain_slot_r]),
+      .i_rd_data   (drain_rd_data),
       .o_stg_valid (o_stg_valid),
       .i_stg_ready (i_stg_ready),
       .o_stg_hdr   (o_stg_hdr),
       .o_stg       (o_stg)
   );
 
-  // slots held
+  // slots held, up to the end of the clear sweep after a block
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ss_owned_r <= '0;
+    end else begin
+      for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+        if (cb_start && free_slot == 1'(s)) ss_owned_r[s] <= 1'b1;
+        else if (ss_r[s] == SS_CLEAR && ss_clear_done[s]) ss_owned_r[s] <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     o_busy = '0;
     if (pend_valid_r) o_busy[pend_r.slot] = 1'b1;
     if (cur_valid_r) o_busy[cur_r.slot] = 1'b1;
     for (int s = 0; s < N_STAGE_SLOTS; s++) begin
-      if (ss_r[s] inside {SS_ACC, SS_SETTLE, SS_FULL, SS_DRAIN}) o_busy[ss_job_r[s]] = 1'b1;
+      if (ss_owned_r[s]) o_busy[ss_job_r[s]] = 1'b1;
     end
+  end
+
+  // staging level
+  always_comb begin
+    stage_used = '0;
+    for (int s = 0; s < N_STAGE_SLOTS; s++) begin
+      ss_holds[s] = ss_r[s] inside {SS_ACC, SS_SETTLE, SS_FULL, SS_DRAIN};
+      stage_used  = stage_used + STAGE_SLOT_W'(ss_holds[s]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_stage_used <= '0;
+    else o_stage_used <= stage_used;
   end
 
   assign o_init_done = init_done_r;
@@ -580,7 +650,7 @@ module mh_rrec
       |req_valid |-> ss_r[acc_slot_r] inside {SS_ACC, SS_SETTLE});
   a_write_slot_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      |wr_valid_r |-> ss_r[wr_slot_r] inside {SS_ACC, SS_SETTLE});
+      |rmw_write |-> ss_r[rmw_slot_r] inside {SS_ACC, SS_SETTLE});
   a_exact_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rmw_valid_r[0] && !rmw_parity_bad[0] |->
@@ -589,10 +659,13 @@ module mh_rrec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cb_state_r == CB_RUN && !$past(
       cb_start
   ) |-> acc_active);
-  a_no_rmw_overlap :
+  a_one_access_per_macro :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ram_read & ram_write) == '0);
+  a_owned_covers_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ss_holds & ~ss_owned_r) == '0);
+  a_stage_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rmw_valid_r[0] && req_valid[0] && rmw_req_r[0].plane == req[0].plane |->
-      rmw_req_r[0].addr != req[0].addr || rmw_req_r[0].bank != req[0].bank);
+      o_stage_used <= STAGE_SLOT_W'(N_STAGE_SLOTS));
   a_drain_reads_full_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drain_rd_en |-> ss_r[drain_slot_r] == SS_DRAIN);

@@ -37,10 +37,12 @@ module mh_rrec_acc
   localparam int PF_PTR_W = $clog2(PF_DEPTH);
   localparam int PF_CNT_W = PF_PTR_W + 1;
 
+  // pairs marks a v1 position whose v2 follows, both in one macro word
   typedef struct packed {
     logic [1:0] plane;
     logic [1:0] bank;
     logic [BANK_ADDR_W-1:0] addr;
+    logic pairs;
   } slot_pos_t;
 
   // llr queue
@@ -61,7 +63,8 @@ module mh_rrec_acc
   cb_pos_t start;
   cb_pos_t pos_r;
   cb_pos_t [N_CAND:0] cand;
-  logic [N_CAND-1:0] cand_null;
+  logic [N_CAND:0] cand_null;
+  logic [N_CAND-1:0] cand_pairs;
   logic cand_valid_r;
   slot_pos_t [N_CAND-1:0] cand_pos_r;
   logic [N_CAND-1:0] cand_keep_r;
@@ -79,7 +82,8 @@ module mh_rrec_acc
   logic [G_W-1:0] remaining_r;
   logic [1:0] want;
   logic [1:0] take;
-  logic conflict;
+  logic split;
+  logic blocked;
   slot_pos_t head0;
   slot_pos_t head1;
 
@@ -128,12 +132,31 @@ module mh_rrec_acc
     return parity_region ? (half ? 2'd2 : 2'd1) : 2'd0;
   endfunction
 
-  function automatic slot_pos_t slot_pos(input cb_pos_t p);
+  function automatic slot_pos_t slot_pos(input cb_pos_t p, input logic pairs);
     slot_pos_t r;
     r.plane = plane_of(p.parity_region, p.half);
     r.bank  = p.col[1:0] + p.row[1:0];
     r.addr  = BANK_ADDR_W'({p.row, p.col[COL_W-1:2]});
+    r.pairs = pairs;
     return r;
+  endfunction
+
+  function automatic logic same_macro(
+      input logic [1:0] bank_a, input logic [BANK_ADDR_W-1:0] addr_a, input logic [1:0] bank_b,
+      input logic [BANK_ADDR_W-1:0] addr_b);
+    return bank_a == bank_b && addr_a[GRP_W] == addr_b[GRP_W];
+  endfunction
+
+  // a macro is written in the cycle after its read, so it takes no read in that cycle
+  function automatic logic macro_busy(input logic [1:0] bank, input logic [BANK_ADDR_W-1:0] addr,
+                                      input logic [N_LANES-1:0] req_valid,
+                                      input acc_req_t [N_LANES-1:0] req);
+    logic busy;
+    busy = 1'b0;
+    for (int l = 0; l < N_LANES; l++) begin
+      if (req_valid[l] && same_macro(req[l].bank, req[l].addr, bank, addr)) busy = 1'b1;
+    end
+    return busy;
   endfunction
 
   assign start   = start_pos(i_start_col, i_rows);
@@ -145,10 +168,17 @@ module mh_rrec_acc
   end
 
   always_comb begin
-    for (int i = 0; i < N_CAND; i++) begin
+    for (int i = 0; i <= N_CAND; i++) begin
       if (plane_of(cand[i].parity_region, cand[i].half) == 2'd2)
         cand_null[i] = cand[i].row == '0 && null_d2_r[cand[i].col];
       else cand_null[i] = cand[i].row == '0 && null_sys_r[cand[i].col];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_CAND; i++) begin
+      cand_pairs[i] = plane_of(cand[i].parity_region, cand[i].half) == 2'd1 && cand[i+1].half &&
+          !cand_null[i+1];
     end
   end
 
@@ -182,7 +212,7 @@ module mh_rrec_acc
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N_CAND; i++) begin
-      cand_pos_r[i]  <= slot_pos(cand[i]);
+      cand_pos_r[i]  <= slot_pos(cand[i], cand_pairs[i]);
       cand_keep_r[i] <= !cand_null[i];
     end
   end
@@ -217,17 +247,23 @@ module mh_rrec_acc
     end
   end
 
-  // two soft values a cycle unless both fall in one bank
-  assign head0 = pf_r[pf_rd_r];
-  assign head1 = pf_r[pf_rd_r+1'b1];
-  assign conflict = head0.plane == head1.plane && head0.bank == head1.bank;
+  // Two soft values a cycle. Positions one apart in buffer order lie in different macros or in
+  // one word, and two apart in different macros, so only the second lane can find its macro
+  // being written (three apart at R = 3). A v1 position whose v2 follows is never taken alone,
+  // so that the pair shares one read-modify-write.
+  assign head0   = pf_r[pf_rd_r];
+  assign head1   = pf_r[pf_rd_r+1'b1];
+  assign split   = head1.pairs;
+  assign blocked = macro_busy(head1.bank, head1.addr, o_req_valid, o_req);
 
   always_comb begin
     if (!active_r || q_count_r == '0 || remaining_r == '0 || pf_count_r == '0) want = 2'd0;
     else if (q_count_r == QCNT_W'(1) || remaining_r == G_W'(1) || pf_count_r == PF_CNT_W'(1))
       want = 2'd1;
     else want = 2'd2;
-    take = (want == 2'd2 && conflict) ? 2'd1 : want;
+    if (want == 2'd0 || want == 2'd1 && head0.pairs && remaining_r != G_W'(1)) take = 2'd0;
+    else if (want == 2'd1 || split || blocked) take = 2'd1;
+    else take = 2'd2;
   end
 
   always_ff @(posedge i_clk) begin
@@ -254,7 +290,7 @@ module mh_rrec_acc
     end else begin
       o_req_valid[0] <= take != 2'd0 && !i_flush;
       o_req_valid[1] <= take == 2'd2 && !i_flush;
-      o_conflict <= want == 2'd2 && conflict && !i_flush;
+      o_conflict <= take < want && !i_flush;
     end
   end
 
@@ -315,9 +351,14 @@ module mh_rrec_acc
   a_start_not_d2_null :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start && start.half |-> start.row != i_rows - 1'b1);
+  a_first_lane_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take != 2'd0 |-> !macro_busy(
+      head0.bank, head0.addr, o_req_valid, o_req
+  ));
   a_lanes_distinct_banks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_req_valid[1] |-> o_req[0].plane != o_req[1].plane || o_req[0].bank != o_req[1].bank);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid[1] |-> !same_macro(
+      o_req[0].bank, o_req[0].addr, o_req[1].bank, o_req[1].addr
+  ) || o_req[0].addr == o_req[1].addr && o_req[0].plane != o_req[1].plane);
 `endif
 
 endmodule

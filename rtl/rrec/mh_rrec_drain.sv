@@ -29,8 +29,6 @@ module mh_rrec_drain
     output stage_beat_t o_stg
 );
 
-  localparam int GRP_W = $clog2(GROUPS_PER_ROW);
-
   typedef logic signed [STAGE_W-1:0] sum_t;
 
   logic active_r;

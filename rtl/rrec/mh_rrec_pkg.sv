@@ -16,6 +16,16 @@ package mh_rrec_pkg;
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int ENTRY_W = STAGE_W + 1;
   localparam int N_STAGE_SLOTS = 2;
+  localparam int STAGE_SLOT_W = $clog2(N_STAGE_SLOTS + 1);
+  localparam int GRP_W = $clog2(GROUPS_PER_ROW);
+
+  // Each bank is split into two one-port macros by the row parity, so positions one or two apart
+  // in buffer order share a macro only as the two parity planes of one word. A word holds the
+  // three planes of one position.
+  localparam int N_HALVES = 2;
+  localparam int WORD_W = N_PLANES * ENTRY_W;
+  localparam int HALF_DEPTH = (ROWS_MAX + 1) / 2 * GROUPS_PER_ROW;
+  localparam int HALF_ADDR_W = $clog2(HALF_DEPTH);
 
   // circular buffer position
   typedef struct packed {
@@ -32,6 +42,19 @@ package mh_rrec_pkg;
     logic [BANK_ADDR_W-1:0] addr;
     logic signed [LLR_W-1:0] llr;
   } acc_req_t;
+
+  // macro and word of a bank address
+  typedef struct packed {
+    logic half;
+    logic [HALF_ADDR_W-1:0] addr;
+  } half_loc_t;
+
+  function automatic half_loc_t locate(input logic [BANK_ADDR_W-1:0] addr);
+    half_loc_t loc;
+    loc.half = addr[GRP_W];
+    loc.addr = HALF_ADDR_W'({addr[BANK_ADDR_W-1:GRP_W+1], addr[GRP_W-1:0]});
+    return loc;
+  endfunction
 
   function automatic logic [STAGE_W:0] with_parity(input logic [STAGE_W-1:0] value,
                                                    input logic flip);

@@ -105,6 +105,9 @@ def main():
             for qm, e in ((2, 3 * (k + 4) // 2 // 2 * 2), (4, 4 * (((k + 4) * 3 + 200) // 4))):
                 jobs.append(Job(slot % 60 + 1, qm, rv, k, e_list=[e], stall=rv % 2))
                 slot += 1
+    # R = 3, where positions three apart can share a staging macro and the second lane waits
+    for rv in range(4):
+        jobs.append(Job(44 + rv, 4, rv, 88, e_list=[4 * (3 * 92 + 40)], stall=0))
     # small ND (K = 56 and 120 have four nulls per stream)
     for k in (56, 120):
         for rv in range(4):

@@ -409,7 +409,7 @@ module tb_rrec;
     if (!table_used[t]) error($sformatf("start column table %0d not used", t));
     for (int j = 0; j < n_jobs; j++)
     $display(
-        "job %0d: slot %0d K %0d rv %0d start column %0d E %0d, bank conflict stalls %0d",
+        "job %0d: slot %0d K %0d rv %0d start column %0d E %0d, staging stalls %0d",
         j,
         job_slot[j],
         job_k_plus[j],
@@ -418,7 +418,7 @@ module tb_rrec;
         job_total[j],
         job_stalls[j]
     );
-    $display("blocks %0d, beats %0d, bank conflict stalls %0d, errors %0d, cycles %0d",
+    $display("blocks %0d, beats %0d, staging stalls %0d, errors %0d, cycles %0d",
              n_blocks_seen, n_beats, n_conflicts, n_errors, cycle);
     if (n_errors == 0 && n_blocks_seen == expected_blocks && expected_blocks > 0)
       $display("TEST PASSED");
