@@ -15,6 +15,9 @@ module mh_fft_bf
   localparam int SLOT_W = $clog2(DELAY);
   localparam int POS_W = SLOT_W + (ROTATE ? 2 : 1);
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(DELAY - 1);
+  localparam int SAMPLE_W = 2 * DATA_W;
+  // deeper lines sit on one-port RAM, even and odd slots in separate banks
+  localparam bit BANKED = DELAY > 256;
 
   typedef enum logic [1:0] {
     OP_IDLE,
@@ -53,6 +56,7 @@ module mh_fft_bf
 
   logic wr_en;
   cplx_t wr_data;
+  logic emit_blocked;
 
   logic out_valid_r;
   cplx_t out_r;
@@ -92,7 +96,7 @@ module mh_fft_bf
         op = OP_EMIT;
         rd_en = 1'b1;
       end
-    end else if (pending_r) begin
+    end else if (pending_r && !emit_blocked) begin
       op = OP_EMIT;
       rd_en = 1'b1;
     end
@@ -134,18 +138,60 @@ module mh_fft_bf
   end
 
   // delay line
-  mh_ram_1r1w #(
-      .WIDTH(2 * DATA_W),
-      .DEPTH(DELAY)
-  ) u_delay (
-      .i_clk  (i_clk),
-      .i_we   (wr_en),
-      .i_waddr(slot_b_r),
-      .i_wdata(wr_data),
-      .i_re   (rd_en),
-      .i_raddr(rd_addr),
-      .o_rdata(stored)
-  );
+  if (BANKED) begin : g_banked
+    localparam int BANK_W = SLOT_W - 1;
+
+    logic [1:0] bank_en;
+    logic [1:0] bank_we;
+    logic [BANK_W-1:0] bank_addr[2];
+    logic [SAMPLE_W-1:0] bank_rdata[2];
+    logic rd_bank_r;
+
+    // A write always goes to the slot before the one read in the same cycle, except behind a
+    // gap, where an idle flush read may fall into the bank being written. That read waits a
+    // cycle, which the flush pointer allows because it only has to stay at or ahead of slot.
+    assign emit_blocked = wr_en && (flush_r[0] == slot_b_r[0]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) rd_bank_r <= 1'b0;
+      else if (rd_en) rd_bank_r <= rd_addr[0];
+    end
+
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      assign bank_we[b]   = wr_en && (slot_b_r[0] == 1'(b));
+      assign bank_en[b]   = bank_we[b] || (rd_en && (rd_addr[0] == 1'(b)));
+      assign bank_addr[b] = bank_we[b] ? slot_b_r[SLOT_W-1:1] : rd_addr[SLOT_W-1:1];
+
+      mh_ram_sp #(
+          .WIDTH(SAMPLE_W),
+          .DEPTH(DELAY / 2)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_en   (bank_en[b]),
+          .i_we   (bank_we[b]),
+          .i_addr (bank_addr[b]),
+          .i_wdata(wr_data),
+          .o_rdata(bank_rdata[b])
+      );
+    end
+
+    assign stored = bank_rdata[rd_bank_r];
+  end else begin : g_two_port
+    assign emit_blocked = 1'b0;
+
+    mh_ram_1r1w #(
+        .WIDTH(SAMPLE_W),
+        .DEPTH(DELAY)
+    ) u_delay (
+        .i_clk  (i_clk),
+        .i_we   (wr_en),
+        .i_waddr(slot_b_r),
+        .i_wdata(wr_data),
+        .i_re   (rd_en),
+        .i_raddr(rd_addr),
+        .o_rdata(stored)
+    );
+  end
 
   // butterfly
   assign sum_re  = (DATA_W + 2)'(stored.re) + (DATA_W + 2)'(operand_b_r.re);
@@ -182,6 +228,11 @@ module mh_fft_bf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && second_half |-> !pending_r);
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(store_b_r && op_b_r == OP_BUTTERFLY));
+  if (BANKED) begin : g_bank_check
+    a_banks_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rd_en && wr_en |-> rd_addr[0] != slot_b_r[0]);
+  end
 `endif
 
 endmodule

@@ -12,7 +12,6 @@ module mh_fft_reorder
     output bin_t     o_bin
 );
 
-  localparam int ADDR_W = $clog2(2 * N_USED);
   localparam int WHOLE_W = DATA_W - OUT_FRAC;
   localparam logic signed [WHOLE_W-1:0] RE_MAX = WHOLE_W'(2 ** (RE_W - 1) - 1);
   localparam logic signed [WHOLE_W-1:0] RE_MIN = -WHOLE_W'(2 ** (RE_W - 1));
@@ -29,7 +28,6 @@ module mh_fft_reorder
   logic [LOG2_N-1:0] subcarrier;
   logic used;
   logic wr_en;
-  logic [ADDR_W-1:0] wr_addr;
   bin_word_t wr_word;
   logic symbol_done;
   fft_tag_t tag_r[2];
@@ -39,8 +37,12 @@ module mh_fft_reorder
   logic rd_bank_r;
   logic [SC_W-1:0] rd_sc_r;
   logic rd_en;
-  logic [ADDR_W-1:0] rd_addr;
+  logic data_bank_r;
   bin_word_t rd_word;
+  logic [1:0] bank_en;
+  logic [1:0] bank_we;
+  logic [SC_W-1:0] bank_addr[2];
+  bin_word_t bank_rdata[2];
   logic out_valid_r;
   logic [SC_W-1:0] out_sc_r;
   fft_tag_t out_tag_r;
@@ -56,17 +58,12 @@ module mh_fft_reorder
     return whole[RE_W-1:0] + RE_W'(round_up);
   endfunction
 
-  function automatic logic [ADDR_W-1:0] bank_addr(input logic bank, input logic [SC_W-1:0] sc);
-    return ADDR_W'(sc) + (bank ? ADDR_W'(N_USED) : '0);
-  endfunction
-
   // used subcarrier k sits in bin (k - 600) mod 2048
   assign bin_index = bit_reverse(wr_pos_r);
   assign subcarrier = bin_index + LOG2_N'(BIN_OFFSET);
   assign used = subcarrier < LOG2_N'(N_USED);
 
   assign wr_en = i_valid && used;
-  assign wr_addr = bank_addr(wr_bank_r, SC_W'(subcarrier));
   assign wr_word.re = clip(i_data.re);
   assign wr_word.im = clip(i_data.im);
   assign symbol_done = i_valid && wr_pos_r == '1;
@@ -86,23 +83,29 @@ module mh_fft_reorder
     if (o_tag_pop) tag_r[wr_bank_r] <= i_tag;
   end
 
-  // reorder buffer, two banks of 1,200 bins
-  mh_ram_1r1w #(
-      .WIDTH($bits(bin_word_t)),
-      .DEPTH(2 * N_USED)
-  ) u_buffer (
-      .i_clk  (i_clk),
-      .i_we   (wr_en),
-      .i_waddr(wr_addr),
-      .i_wdata(wr_word),
-      .i_re   (rd_en),
-      .i_raddr(rd_addr),
-      .o_rdata(rd_word)
-  );
+  // reorder buffer, one one-port bank per symbol, written and drained in turn
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign bank_we[b]   = wr_en && (wr_bank_r == 1'(b));
+    assign bank_en[b]   = bank_we[b] || (rd_en && (rd_bank_r == 1'(b)));
+    assign bank_addr[b] = bank_we[b] ? SC_W'(subcarrier) : rd_sc_r;
+
+    mh_ram_sp #(
+        .WIDTH($bits(bin_word_t)),
+        .DEPTH(N_USED)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_addr[b]),
+        .i_wdata(wr_word),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  assign rd_word = bank_rdata[data_bank_r];
 
   // drain a bank once its symbol is complete
   assign rd_en   = rd_active_r;
-  assign rd_addr = bank_addr(rd_bank_r, rd_sc_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,6 +124,11 @@ module mh_fft_reorder
         if (rd_sc_r == SC_W'(N_USED - 1)) rd_active_r <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) data_bank_r <= 1'b0;
+    else if (rd_en) data_bank_r <= rd_bank_r;
   end
 
   always_ff @(posedge i_clk) begin

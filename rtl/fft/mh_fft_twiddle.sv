@@ -1,6 +1,7 @@
 module mh_fft_twiddle
   import mh_fft_pkg::*;
   import mh_fft_twiddle_pkg::*;
+  import mh_trig_pkg::*;
 #(
     parameter int POINTS = 2048
 ) (
@@ -35,8 +36,7 @@ module mh_fft_twiddle
   logic [QUARTER_W-1:0] offset;
   logic signed [TW_W-1:0] cos_near;
   logic signed [TW_W-1:0] cos_far;
-  logic signed [TW_W-1:0] tw_cos;
-  logic signed [TW_W-1:0] tw_sin;
+  cos_sin_t twiddle;
 
   logic valid_2_r;
   cplx_t data_2_r;
@@ -103,31 +103,12 @@ module mh_fft_twiddle
   assign cos_near = TWIDDLE_COS[(QUARTER_W+1)'(offset)];
   assign cos_far  = TWIDDLE_COS[(QUARTER_W+1)'(2**QUARTER_W)-(QUARTER_W+1)'(offset)];
 
-  always_comb begin
-    unique case (quadrant)
-      2'd0: begin
-        tw_cos = cos_near;
-        tw_sin = cos_far;
-      end
-      2'd1: begin
-        tw_cos = -cos_far;
-        tw_sin = cos_near;
-      end
-      2'd2: begin
-        tw_cos = -cos_near;
-        tw_sin = -cos_far;
-      end
-      default: begin
-        tw_cos = cos_far;
-        tw_sin = -cos_near;
-      end
-    endcase
-  end
+  assign twiddle  = quadrant_map(quadrant, cos_near, cos_far);
 
   always_ff @(posedge i_clk) begin
     data_2_r <= data_1_r;
-    cos_2_r  <= tw_cos;
-    sin_2_r  <= tw_sin;
+    cos_2_r  <= twiddle.cos;
+    sin_2_r  <= twiddle.sin;
   end
 
   // products

@@ -2,6 +2,7 @@ module mh_ingress_derot
   import mh_pkg::*;
   import mh_ingress_pkg::*;
   import mh_ingress_nco_pkg::*;
+  import mh_trig_pkg::*;
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
@@ -39,8 +40,7 @@ module mh_ingress_derot
   logic [QUARTER_W-1:0] offset;
   logic signed [COS_W-1:0] cos_near;
   logic signed [COS_W-1:0] cos_far;
-  logic signed [COS_W-1:0] nco_cos;
-  logic signed [COS_W-1:0] nco_sin;
+  cos_sin_t nco;
 
   logic valid_2_r;
   meta_t meta_2_r;
@@ -101,37 +101,18 @@ module mh_ingress_derot
 
   // quarter-wave lookup, exp(-j*angle) = cos - j*sin
   assign quadrant = index_1_r[NCO_INDEX_W-1-:2];
-  assign offset   = index_1_r[QUARTER_W-1:0];
+  assign offset = index_1_r[QUARTER_W-1:0];
   assign cos_near = NCO_COS[(QUARTER_W+1)'(offset)];
-  assign cos_far  = NCO_COS[(QUARTER_W+1)'(2**QUARTER_W)-(QUARTER_W+1)'(offset)];
+  assign cos_far = NCO_COS[(QUARTER_W+1)'(2**QUARTER_W)-(QUARTER_W+1)'(offset)];
 
-  always_comb begin
-    unique case (quadrant)
-      2'd0: begin
-        nco_cos = cos_near;
-        nco_sin = cos_far;
-      end
-      2'd1: begin
-        nco_cos = -cos_far;
-        nco_sin = cos_near;
-      end
-      2'd2: begin
-        nco_cos = -cos_near;
-        nco_sin = -cos_far;
-      end
-      default: begin
-        nco_cos = cos_far;
-        nco_sin = -cos_near;
-      end
-    endcase
-  end
+  assign nco = quadrant_map(quadrant, cos_near, cos_far);
 
   always_ff @(posedge i_clk) begin
     meta_2_r <= meta_1_r;
     re_2_r   <= data_1_r[SAMPLE_W-1:0];
     im_2_r   <= data_1_r[2*SAMPLE_W-1:SAMPLE_W];
-    cos_2_r  <= nco_cos;
-    sin_2_r  <= nco_sin;
+    cos_2_r  <= nco.cos;
+    sin_2_r  <= nco.sin;
   end
 
   // the shared multiplier, registered on both sides
