@@ -17,3 +17,17 @@ bler-rtl:
 	cd $(PERF_DIR) && ./obj/Vtb_bler +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
 	@grep -q "TEST PASSED" $(PERF_DIR)/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(PERF_DIR)/sim.log
 	$(PYTHON) dv/perf/bler/check.py $(PERF_DIR)
+
+# four carriers at 64QAM, full band, eight subframes of air time, early stop on and off
+FULL_DIR := $(BUILD)/perf/fullload
+FULL_WORKERS ?= 3
+
+.PHONY: fullload
+
+fullload: $(TOP_BIN)
+	@rm -rf $(FULL_DIR) && mkdir -p $(FULL_DIR)/es_on $(FULL_DIR)/es_off
+	$(PYTHON) dv/model/fullload.py --workers $(FULL_WORKERS) $(FULL_DIR)/es_on/case $(FULL_DIR)/es_off/case
+	@for run in es_on es_off; do \
+	  $(TOP_BIN) $(TOP_RUN_ARGS) +case=$(FULL_DIR)/$$run/case +keep_going > $(FULL_DIR)/$$run/sim.log 2>&1 & \
+	done; wait
+	$(PYTHON) dv/model/fullload.py --check $(FULL_DIR)/es_on $(FULL_DIR)/es_off

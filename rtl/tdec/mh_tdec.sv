@@ -5,7 +5,7 @@ module mh_tdec
 #(
     // the build sets the engine count here, mh_pkg holds the full-size figure
     /* verilator lint_off VARHIDDEN */
-    parameter int N_ENGINES = 1
+    parameter int N_ENGINES = 16
     /* verilator lint_on VARHIDDEN */
 ) (
     input  logic                           i_clk,
@@ -34,117 +34,52 @@ module mh_tdec
     output logic                           o_injected_ext,
     input  logic                           i_kill_valid,
     input  logic         [     SLOT_W-1:0] i_kill_slot,
-    output logic         [N_JOB_SLOTS-1:0] o_busy
+    output logic         [N_JOB_SLOTS-1:0] o_busy,
+    output logic         [            1:0] o_inbuf_used
 );
 
+  localparam int N_LANES = N_ENGINES;
+  localparam int SEG_MAX = K_MAX / N_ENGINES;
+  localparam int N_WIN_MAX = (SEG_MAX + WIN - 1) / WIN;
+  localparam int IN_DEPTH = (SEG_MAX + STEPS_PER_BEAT - 1) / STEPS_PER_BEAT;
+  localparam int IN_ADDR_W = $clog2(IN_DEPTH);
   localparam int WD_W = $bits(i_dec_cfg.watchdog);
   localparam int CAP_W = $bits(i_dec_cfg.iter_cap);
-  localparam int WIN_OUT_MAX = N_SLOTS_WBUF - 1;
-  localparam int WIN_OUT_W = $clog2(N_SLOTS_WBUF + 1);
-  localparam int TAIL_CNT_W = 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     S_IDLE,
     S_QPP,
-    S_SEED,
-    S_TAIL_READ,
-    S_TAIL,
     S_RUN,
-    S_OUT_WAIT,
-    S_OUT
+    S_END
   } state_e;
-
-  // block control
-  state_e                              state_r;
-  cb_hdr_t                             hdr_r;
-  logic                                nonzero_r;
-  qpp_t                                qpp_r;
-  logic      [           K_W-1:0]      g0_r;
-  logic      [           K_W-1:0]      g_step_r;
-  logic      [        HALF_W-1:0]      last_half_r;
-  logic      [    TAIL_CNT_W-1:0]      tail_cnt_r;
-  llr_t      [STEPS_PER_BEAT-1:0][2:0] tail_r;
-  sm_vec_t   [       N_TYPES-1:0]      beta_tail_r;
-  logic      [          WD_W-1:0]      watchdog_r;
-  logic                                final_buf_r;
-  logic      [         CAP_W-1:0]      iterations_r;
-  logic                                result_valid_r;
-  logic                                crc_ok_r;
-
-  // forward issue
-  logic                                fwd_active_r;
-  logic      [        HALF_W-1:0]      half_r;
-  logic      [           K_W-1:0]      t_r;
-  logic      [           K_W-1:0]      pi_r;
-  logic      [           K_W-1:0]      g_r;
-  logic      [     WIN_OUT_W-1:0]      win_out_r;
-  logic      [           K_W-1:0]      sys_index;
-  logic                                flag_ok;
-  logic                                credit_ok;
-  logic                                issue;
-  logic                                half_start;
-  logic                                first_half_start;
-  logic                                early_stop;
-
-  // half-iteration bookkeeping
-  logic      [        HALF_W-1:0]      halves_done_r;
-  logic      [        HALF_W-1:0]      scans_done_r;
-  logic                                scan_req_r;
-  logic      [        HALF_W-1:0]      scan_req_half_r;
-  logic      [        HALF_W-1:0]      scan_half_r;
-  logic                                scan_run_r;
-
-  // per-offset written flags of the two most recent half-iterations
-  logic      [         K_MAX-1:0]      written_r        [2];
-
-  // datapath
-  logic                                blk_valid;
-  cb_hdr_t                             blk_hdr;
-  logic                                blk_nonzero;
-  logic                                blk_killed;
-  logic                                blk_release;
-  logic                                rd_en;
-  logic      [     IN_ADDR_W-1:0]      sys_addr;
-  logic      [     IN_ADDR_W-1:0]      par_addr;
-  logic      [         SYS_W-1:0]      sys_word;
-  logic      [         PAR_W-1:0]      par_word;
-  logic                                sys_bad;
-  logic                                par_bad;
-  logic      [   N_JOB_SLOTS-1:0]      input_busy;
-  logic                                flush;
-  logic                                wr_valid;
-  wr_t                                 wr;
-  logic                                win_done;
-  logic                                scan_busy;
-  logic                                scan_done;
-  logic                                scan_pass;
-  logic                                scan_start;
-  logic                                scan_out;
-  logic                                scan_buf;
-  logic                                out_valid;
-  dec_bits_t                           out_word;
-  logic                                kill_hit;
-  logic                                parity_error;
-  logic                                timeout;
-  logic                                stop_pass;
-  logic                                all_done;
 
 `ifndef SYNTHESIS
   initial begin
-    if (N_ENGINES != 1) $fatal(1, "mh_tdec: only N_ENGINES = 1 is built");
+    if (N_ENGINES < 1 || N_ENGINES > N_LANES_MAX || (N_ENGINES & (N_ENGINES - 1)) != 0) begin
+      $fatal(1, "mh_tdec: N_ENGINES must be a power of two up to 16");
+    end
   end
 `endif
 
-  function automatic logic [K_W-1:0] mod_add(input logic [K_W-1:0] a, input logic [K_W-1:0] b,
-                                             input logic [K_W-1:0] k);
-    logic [K_W:0] sum;
-    logic [K_W:0] wrapped;
-    sum = {1'b0, a} + {1'b0, b};
-    wrapped = sum - {1'b0, k};
-    return wrapped[K_W] ? sum[K_W-1:0] : wrapped[K_W-1:0];
-  endfunction
+  // input buffers
+  logic    [            1:0]                          in_full;
+  cb_hdr_t [            1:0]                          in_hdr;
+  logic    [            1:0]                          in_nonzero;
+  logic    [            1:0]                          in_killed;
+  llr_t    [            1:0][STEPS_PER_BEAT-1:0][2:0] in_tail;
+  logic                                               in_dec_buf;
+  logic                                               in_release;
+  logic                                               in_rd_en;
+  logic    [  IN_ADDR_W-1:0]                          sys_addr;
+  logic    [  IN_ADDR_W-1:0]                          par_addr;
+  logic    [    N_LANES-1:0][           SYS_W:0]      sys_word;
+  logic    [    N_LANES-1:0][           PAR_W:0]      par_word;
+  logic    [N_JOB_SLOTS-1:0]                          input_busy;
 
-  mh_tdec_input u_input (
+  mh_tdec_input #(
+      .N_LANES (N_LANES),
+      .IN_DEPTH(IN_DEPTH)
+  ) u_input (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_dec_valid  (i_dec_valid),
@@ -156,258 +91,326 @@ module mh_tdec
       .o_injected   (o_injected_input),
       .i_kill_valid (i_kill_valid),
       .i_kill_slot  (i_kill_slot),
-      .o_blk_valid  (blk_valid),
-      .o_blk_hdr    (blk_hdr),
-      .o_blk_nonzero(blk_nonzero),
-      .o_blk_killed (blk_killed),
-      .i_blk_release(blk_release),
-      .i_rd_en      (rd_en),
+      .o_full       (in_full),
+      .o_hdr        (in_hdr),
+      .o_nonzero    (in_nonzero),
+      .o_killed     (in_killed),
+      .o_tail       (in_tail),
+      .o_dec_buf    (in_dec_buf),
+      .i_release    (in_release),
+      .i_rd_en      (in_rd_en),
       .i_sys_addr   (sys_addr),
       .i_par_addr   (par_addr),
       .o_sys        (sys_word),
       .o_par        (par_word),
-      .o_sys_bad    (sys_bad),
-      .o_par_bad    (par_bad),
-      .o_busy       (input_busy)
+      .o_busy       (input_busy),
+      .o_used       (o_inbuf_used)
   );
 
-  assign o_qpp_idx = hdr_r.k_idx;
-  assign early_stop = i_dec_cfg.early_stop;
+  // block setup, overlapped with the decode of the previous block
+  state_e                  state_r;
+  logic                    setup_buf_r;
+  logic                    setup_valid;
+  logic                    setup_take;
+  logic      [  OFF_W-1:0] setup_m;
+  logic      [        2:0] setup_lg;
+  logic      [  WIN_W-1:0] setup_n_win;
+  qpp_addr_t               setup_pi0;
+  qpp_addr_t               setup_g0;
+  qpp_addr_t               setup_step;
+  sm_vec_t   [N_TYPES-1:0] setup_tail;
 
-  // forward issue, one trellis step per cycle
-  assign sys_index = half_r[0] ? pi_r : t_r;
-  assign flag_ok = (half_r == '0) || written_r[~half_r[0]][sys_index];
-  assign credit_ok = (t_r[WIN_W-1:0] != '0) || (win_out_r < WIN_OUT_W'(WIN_OUT_MAX));
-  assign issue = (state_r == S_RUN) && fwd_active_r && flag_ok && credit_ok;
-
-  assign rd_en = issue || (state_r == S_SEED);
-  assign sys_addr = (state_r == S_SEED) ? IN_ADDR_W'(hdr_r.k >> 2) : IN_ADDR_W'(sys_index >> 2);
-  assign par_addr = (state_r == S_SEED) ? IN_ADDR_W'(hdr_r.k >> 2) : IN_ADDR_W'(t_r >> 2);
-
-  assign first_half_start = (state_r == S_TAIL) && (tail_cnt_r == TAIL_CNT_W'(TAIL_STEPS - 1));
-  assign half_start = first_half_start ||
-      ((state_r == S_RUN) && !fwd_active_r && (half_r < last_half_r) && !stop_pass &&
-       (!early_stop || scans_done_r >= half_r));
+  mh_tdec_setup #(
+      .N_LANES(N_LANES)
+  ) u_setup (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_blk_valid(in_full[setup_buf_r]),
+      .i_blk_hdr  (in_hdr[setup_buf_r]),
+      .i_tail     (in_tail[setup_buf_r]),
+      .o_qpp_idx  (o_qpp_idx),
+      .i_qpp      (i_qpp),
+      .o_valid    (setup_valid),
+      .i_take     (setup_take),
+      .o_m        (setup_m),
+      .o_lanes_lg (setup_lg),
+      .o_n_win    (setup_n_win),
+      .o_pi0      (setup_pi0),
+      .o_g0       (setup_g0),
+      .o_step     (setup_step),
+      .o_tail_beta(setup_tail)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
-      fwd_active_r <= 1'b0;
-      win_out_r <= '0;
-    end else begin
-      if (half_start) fwd_active_r <= 1'b1;
-      else if (issue && t_r == hdr_r.k - 1'b1) fwd_active_r <= 1'b0;
-      case ({
-        issue && t_r[WIN_W-1:0] == '0, win_done
-      })
-        2'b10:   win_out_r <= win_out_r + 1'b1;
-        2'b01:   win_out_r <= win_out_r - 1'b1;
-        default: ;
-      endcase
+    if (!i_rst_n) setup_buf_r <= 1'b0;
+    else if (setup_take) setup_buf_r <= ~setup_buf_r;
+  end
+
+  // block registers
+  cb_hdr_t               hdr_r;
+  logic                  nonzero_r;
+  logic    [  OFF_W-1:0] m_r;
+  logic    [ LANE_W-1:0] mask_r;
+  logic    [ HALF_W-1:0] last_half_r;
+  logic                  early_stop_r;
+  logic    [SCALE_W-1:0] scale_r;
+  sm_vec_t [N_TYPES-1:0] tail_r;
+  logic    [   WD_W-1:0] watchdog_r;
+  logic    [   WD_W-1:0] watchdog_limit_r;
+  logic                  start;
+  logic    [  CAP_W-1:0] cap;
+
+  assign start = (state_r == S_QPP);
+  assign cap   = (i_dec_cfg.iter_cap == '0) ? CAP_W'(1) : i_dec_cfg.iter_cap;
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      hdr_r <= in_hdr[setup_buf_r];
+      nonzero_r <= in_nonzero[setup_buf_r];
+      m_r <= setup_m;
+      mask_r <= LANE_W'((1 << setup_lg) - 1);
+      last_half_r <= {cap, 1'b0};
+      early_stop_r <= i_dec_cfg.early_stop;
+      scale_r <= i_dec_cfg.ext_scale;
+      tail_r <= setup_tail;
+      watchdog_limit_r <= i_dec_cfg.watchdog;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (half_start) begin
-      half_r <= first_half_start ? '0 : half_r + 1'b1;
-      t_r <= '0;
-      pi_r <= '0;
-      g_r <= g0_r;
-    end else if (issue) begin
-      t_r  <= t_r + 1'b1;
-      pi_r <= mod_add(pi_r, g_r, hdr_r.k);
-      g_r  <= mod_add(g_r, g_step_r, hdr_r.k);
-    end
-  end
+  // sequencer and datapath
+  rd_ctl_t rd;
+  fw_ctl_t fw;
+  bw_ctl_t bw;
+  wr_ctl_t wr;
+  wr_ctl_t wr_done;
+  logic    [N_LANES-1:0] wr_bits;
+  logic    [2:0] buf_free;
+  logic    parity_error;
+  logic    flush;
 
-  // written flags, the new half clears the set of the half two back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      written_r[0] <= '0;
-      written_r[1] <= '0;
-    end else begin
-      if (first_half_start) begin
-        written_r[0] <= '0;
-        written_r[1] <= '0;
-      end else if (half_start) written_r[~half_r[0]] <= '0;
-      if (wr_valid) written_r[wr.half.parity][wr.addr] <= 1'b1;
-    end
-  end
-
-  // read stage
-  typedef struct packed {
-    logic [1:0] sys_lane;
-    logic [1:0] par_lane;
-    logic use_ext;
-    logic [K_W-1:0] addr;
-    logic [WIN_IDX_W-1:0] win;
-    logic [WIN_W-1:0] pos;
-    logic first;
-    logic win_last;
-    logic half_last;
-    half_info_t half;
-  } fetch_t;
-
-  logic             f1_valid_r;
-  fetch_t           f1_r;
-  logic             f2_valid_r;
-  step_t            f2_r;
-  logic   [EXT_W:0] ext_rdata;
-  llr_t             sys_llr;
-  llr_t             par_llr;
-  ext_t             apriori;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) f1_valid_r <= 1'b0;
-    else f1_valid_r <= issue;
-  end
-
-  always_ff @(posedge i_clk) begin
-    f1_r <= '{
-        sys_lane: sys_index[1:0],
-        par_lane: t_r[1:0],
-        use_ext: half_r != '0,
-        addr: sys_index,
-        win: t_r[K_W-1:WIN_W],
-        pos: t_r[WIN_W-1:0],
-        first: t_r == '0,
-        win_last: (t_r[WIN_W-1:0] == '1) || (t_r == hdr_r.k - 1'b1),
-        half_last: t_r == hdr_r.k - 1'b1,
-        half: '{interleaved: half_r[0], first_iter: half_r < 2, parity: half_r[0]}
-    };
-  end
-
-  assign sys_llr = sys_word[f1_r.sys_lane*LLR_W+:LLR_W];
-  assign par_llr = f1_r.half.interleaved ? par_word[(2*f1_r.par_lane+1)*LLR_W+:LLR_W] :
-      par_word[2*f1_r.par_lane*LLR_W+:LLR_W];
-  assign apriori = f1_r.use_ext ? ext_rdata[EXT_W-1:0] : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) f2_valid_r <= 1'b0;
-    else f2_valid_r <= f1_valid_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    f2_r <= '{
-        sys_apriori: SUM_W'(sys_llr) + SUM_W'(apriori),
-        parity: par_llr,
-        addr: f1_r.addr,
-        win: f1_r.win,
-        pos: f1_r.pos,
-        first: f1_r.first,
-        win_last: f1_r.win_last,
-        half_last: f1_r.half_last,
-        half: f1_r.half
-    };
-  end
-
-  mh_tdec_siso u_siso (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (flush),
-      .i_step_valid(f2_valid_r),
-      .i_step      (f2_r),
-      .i_beta_tail (beta_tail_r),
-      .i_scale     (i_dec_cfg.ext_scale),
-      .o_win_done  (win_done),
-      .o_wr_valid  (wr_valid),
-      .o_wr        (wr)
+  mh_tdec_seq #(
+      .N_LANES  (N_LANES),
+      .SEG_MAX  (SEG_MAX),
+      .N_WIN_MAX(N_WIN_MAX)
+  ) u_seq (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush),
+      .i_start    (start),
+      .i_m        (setup_m),
+      .i_mask     (LANE_W'((1 << setup_lg) - 1)),
+      .i_n_win    (setup_n_win),
+      .i_last_half({cap, 1'b0}),
+      .i_pi0      (setup_pi0),
+      .i_g0       (setup_g0),
+      .i_step     (setup_step),
+      .i_dbuf_free(buf_free),
+      .o_rd       (rd),
+      .o_rd_en    (in_rd_en),
+      .o_fw       (fw),
+      .o_bw       (bw),
+      .o_wr       (wr),
+      .i_wr_done  (wr_done)
   );
 
-  // extrinsic memory with parity
-  logic inject_ext_r;
-  logic ext_bad;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) inject_ext_r <= 1'b0;
-    else if (i_inject_ext) inject_ext_r <= 1'b1;
-    else if (wr_valid) inject_ext_r <= 1'b0;
-  end
-
-  assign o_injected_ext = wr_valid && inject_ext_r;
-
-  mh_ram_1r1w #(
-      .WIDTH(EXT_W + 1),
-      .DEPTH(K_MAX)
-  ) u_ext (
-      .i_clk  (i_clk),
-      .i_we   (wr_valid),
-      .i_waddr(wr.addr),
-      .i_wdata({(^wr.ext) ^ inject_ext_r, wr.ext}),
-      .i_re   (issue && half_r != '0),
-      .i_raddr(sys_index),
-      .o_rdata(ext_rdata)
+  mh_tdec_core #(
+      .N_LANES  (N_LANES),
+      .SEG_MAX  (SEG_MAX),
+      .N_WIN_MAX(N_WIN_MAX),
+      .IN_DEPTH (IN_DEPTH)
+  ) u_core (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (flush),
+      .i_mask        (mask_r),
+      .i_scale       (scale_r),
+      .i_tail_beta   (tail_r),
+      .i_rd          (rd),
+      .i_rd_en       (in_rd_en),
+      .o_sys_addr    (sys_addr),
+      .o_par_addr    (par_addr),
+      .i_sys         (sys_word),
+      .i_par         (par_word),
+      .i_fw          (fw),
+      .i_bw          (bw),
+      .i_wr          (wr),
+      .o_wr_done     (wr_done),
+      .o_wr_bits     (wr_bits),
+      .o_parity_error(parity_error),
+      .i_inject_ext  (i_inject_ext),
+      .o_injected_ext(o_injected_ext)
   );
 
-  assign ext_bad = ^ext_rdata;
-  assign parity_error = f1_valid_r && (sys_bad || par_bad || (f1_r.use_ext && ext_bad));
+  // decisions, checks and output
+  logic                   half_done;
+  logic                   last_done_r;
+  logic      [       1:0] final_buf_r;
+  logic      [ CAP_W-1:0] iterations_r;
+  logic      [       2:0] es_open_r;
+  logic                   stop_pass;
+  logic                   all_done;
+  logic                   kill_hit;
+  logic                   timeout;
+  logic                   abort;
+  logic                   out_active_r;
+  logic                   out_result_valid_r;
+  logic                   es_req;
+  logic                   es_drop;
+  logic                   es_done;
+  logic      [HALF_W-1:0] es_half;
+  logic      [       1:0] es_buf;
+  logic                   es_pass;
+  logic                   out_req;
+  logic                   out_drop;
+  logic                   out_valid;
+  dec_bits_t              out_word;
+  logic                   out_crc_valid;
+  logic                   out_crc_pass;
 
-  // hard decisions and crc
-  mh_tdec_hard u_hard (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_flush         (flush && state_r == S_OUT),
-      .i_wr_valid      (wr_valid),
-      .i_wr_buf        (wr.half.parity),
-      .i_wr_addr       (wr.addr),
-      .i_wr_bit        (wr.hard),
-      .i_mats          (hdr_r.c > C_W'(1) ? i_mats_b : i_mats_a),
-      .i_scan_start    (scan_start),
-      .i_scan_buf      (scan_buf),
-      .i_scan_out      (scan_out),
-      .i_scan_words    ((HARD_ADDR_W + 1)'((hdr_r.k + K_W'(HARD_BANKS - 1)) >> 4)),
-      .i_scan_half_last(hdr_r.k[3]),
-      .o_scan_busy     (scan_busy),
-      .o_scan_done     (scan_done),
-      .o_scan_pass     (scan_pass),
-      .o_out_valid     (out_valid),
-      .i_out_ready     (i_bits_ready && (!out_word.last || result_valid_r)),
-      .o_out           (out_word)
+  mh_tdec_hard #(
+      .N_LANES(N_LANES),
+      .SEG_MAX(SEG_MAX)
+  ) u_hard (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_valid     (wr_done.valid),
+      .i_wr_buf       (wr_done.dbuf),
+      .i_wr_off       (wr_done.addr.off),
+      .i_wr_bits      (wr_bits),
+      .i_mats_a       (i_mats_a),
+      .i_mats_b       (i_mats_b),
+      .i_k            (hdr_r.k),
+      .i_m            (m_r),
+      .i_tb_crc       (hdr_r.c <= C_W'(1)),
+      .i_filler       ((hdr_r.cb == '0) ? hdr_r.filler : '0),
+      .i_es_req       (es_req),
+      .i_es_buf       (wr_done.dbuf),
+      .i_es_half      (wr_done.half),
+      .i_es_drop      (es_drop),
+      .o_es_done      (es_done),
+      .o_es_half      (es_half),
+      .o_es_buf       (es_buf),
+      .o_es_pass      (es_pass),
+      .i_out_req      (out_req),
+      .i_out_buf      (final_buf_r),
+      .i_out_drop     (out_drop),
+      .o_out_valid    (out_valid),
+      .i_out_ready    (i_bits_ready && (!out_word.last || out_result_valid_r)),
+      .o_out          (out_word),
+      .o_out_crc_valid(out_crc_valid),
+      .o_out_crc_pass (out_crc_pass),
+      .o_buf_free     (buf_free)
   );
 
-  // early stop scans of finished halves, and the final scan that also drives the output
-  assign scan_start = !scan_busy && (((state_r == S_RUN) && scan_req_r) || (state_r == S_OUT_WAIT));
-  assign scan_out = (state_r == S_OUT_WAIT);
-  assign scan_buf = (state_r == S_OUT_WAIT) ? final_buf_r : scan_req_half_r[0];
-  assign stop_pass = (state_r == S_RUN) && scan_run_r && scan_done && scan_pass && nonzero_r;
-  assign all_done = (state_r == S_RUN) && (halves_done_r == last_half_r + 1'b1);
+  // end of the decode: a passing check, or the last half-iteration and every check done
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == S_IDLE) begin
-      halves_done_r <= '0;
-      scans_done_r <= '0;
-      scan_req_r <= 1'b0;
-      scan_run_r <= 1'b0;
-    end else begin
-      if (wr_valid && wr.half_last) halves_done_r <= halves_done_r + 1'b1;
-      if (wr_valid && wr.half_last && early_stop && halves_done_r != last_half_r) begin
-        scan_req_r <= 1'b1;
-        scan_req_half_r <= halves_done_r;
-      end else if (scan_start) begin
-        scan_req_r <= 1'b0;
-      end
-      if (scan_start && state_r == S_RUN) begin
-        scan_run_r  <= 1'b1;
-        scan_half_r <= scan_req_half_r;
-      end else if (scan_done) begin
-        scan_run_r <= 1'b0;
-        if (scan_run_r) scans_done_r <= scan_half_r + 1'b1;
-      end
-    end
-  end
-
-  // errors and kill
+  assign half_done = wr_done.valid && wr_done.half_last;
+  assign es_req = half_done && (wr_done.half != last_half_r) && early_stop_r && nonzero_r &&
+      (state_r == S_RUN);
+  assign stop_pass = (state_r == S_RUN) && es_done && es_pass;
+  assign all_done = (state_r == S_RUN) && last_done_r && (es_open_r == '0) && !es_done;
   assign kill_hit = i_kill_valid && (state_r != S_IDLE) && (hdr_r.slot == i_kill_slot);
-  assign timeout = (state_r != S_IDLE) && (watchdog_r >= i_dec_cfg.watchdog);
-  assign flush = kill_hit || parity_error || timeout || stop_pass || all_done ||
-      (state_r == S_TAIL_READ && (sys_bad || par_bad));
+  assign timeout = (state_r == S_RUN || state_r == S_END) && (watchdog_r >= watchdog_limit_r);
+  assign abort = kill_hit || timeout || ((state_r == S_RUN) && parity_error);
+  assign flush = abort || stop_pass || all_done;
+  assign es_drop = flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || start) begin
+      last_done_r <= 1'b0;
+      es_open_r   <= '0;
+    end else begin
+      if (half_done && wr_done.half == last_half_r) last_done_r <= 1'b1;
+      es_open_r <= es_open_r + 3'(es_req) - 3'(es_done);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stop_pass) begin
+      final_buf_r  <= es_buf;
+      iterations_r <= CAP_W'((es_half + 1'b1) >> 1);
+    end else if (half_done && wr_done.half == last_half_r) begin
+      final_buf_r  <= wr_done.dbuf;
+      iterations_r <= CAP_W'(last_half_r >> 1);
+    end
+  end
+
+  // block state
+  assign setup_take = (state_r == S_QPP) || ((state_r == S_IDLE) && setup_valid && in_killed[in_dec_buf]);
+  assign out_req = (state_r == S_END) && !out_active_r && !kill_hit && !timeout;
+  assign in_release = ((state_r == S_IDLE) && setup_valid && in_killed[in_dec_buf]) ||
+      ((state_r != S_IDLE) && abort) || out_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_err_valid <= 1'b0;
+      state_r <= S_IDLE;
+      watchdog_r <= '0;
     end else begin
-      o_err_valid <= !kill_hit && (timeout || parity_error ||
-                                   (state_r == S_TAIL_READ && (sys_bad || par_bad)));
+      if (state_r == S_RUN || state_r == S_END) watchdog_r <= watchdog_r + 1'b1;
+      else watchdog_r <= '0;
+      if (abort) begin
+        state_r <= S_IDLE;
+      end else begin
+        case (state_r)
+          S_IDLE:  if (setup_valid && !in_killed[in_dec_buf]) state_r <= S_QPP;
+          S_QPP:   state_r <= S_RUN;
+          S_RUN:   if (stop_pass || all_done) state_r <= S_END;
+          S_END:   if (out_req) state_r <= S_IDLE;
+          default: state_r <= S_IDLE;
+        endcase
+      end
     end
+  end
+
+  // output of the finished block, overlapped with the decode of the next
+  cb_hdr_t             out_hdr_r;
+  logic                out_nonzero_r;
+  logic    [CAP_W-1:0] out_iterations_r;
+  logic                out_crc_ok_r;
+  logic                out_last;
+
+  assign out_drop = i_kill_valid && out_active_r && (out_hdr_r.slot == i_kill_slot);
+  assign out_last = o_bits_valid && i_bits_ready && out_word.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || out_drop) begin
+      out_active_r <= 1'b0;
+      out_result_valid_r <= 1'b0;
+    end else begin
+      if (out_req) begin
+        out_active_r <= 1'b1;
+        out_result_valid_r <= 1'b0;
+      end else if (out_last) begin
+        out_active_r <= 1'b0;
+        out_result_valid_r <= 1'b0;
+      end else if (out_crc_valid) begin
+        out_result_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_req) begin
+      out_hdr_r <= hdr_r;
+      out_nonzero_r <= nonzero_r;
+      out_iterations_r <= iterations_r;
+    end
+    if (out_crc_valid) out_crc_ok_r <= out_crc_pass && out_nonzero_r;
+  end
+
+  assign o_bits_valid = out_active_r && out_valid && (!out_word.last || out_result_valid_r);
+  assign o_bits = out_word;
+  assign o_bits_hdr = out_hdr_r;
+  assign o_result = '{
+          crc_ok: out_crc_ok_r,
+          all_zero: !out_nonzero_r,
+          iterations: out_iterations_r
+      };
+
+  // errors
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_err_valid <= 1'b0;
+    else o_err_valid <= !kill_hit && (timeout || ((state_r == S_RUN) && parity_error));
   end
 
   always_ff @(posedge i_clk) begin
@@ -415,146 +418,25 @@ module mh_tdec
     o_err_reason <= timeout ? KILL_TIMEOUT : KILL_PARITY;
   end
 
-  // block state machine
-  logic abort;
-  logic out_last;
-
-  assign abort = kill_hit || timeout || parity_error ||
-      (state_r == S_TAIL_READ && (sys_bad || par_bad));
-  assign out_last = o_bits_valid && i_bits_ready && out_word.last;
-  assign blk_release = ((state_r == S_IDLE) && blk_valid && blk_killed) ||
-      ((state_r != S_IDLE) && (abort || out_last));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= S_IDLE;
-      tail_cnt_r <= '0;
-      watchdog_r <= '0;
-      result_valid_r <= 1'b0;
-    end else begin
-      if (state_r == S_IDLE) watchdog_r <= '0;
-      else watchdog_r <= watchdog_r + 1'b1;
-      if (abort) begin
-        state_r <= S_IDLE;
-        result_valid_r <= 1'b0;
-      end else begin
-        case (state_r)
-          S_IDLE: if (blk_valid && !blk_killed) state_r <= S_QPP;
-          S_QPP: state_r <= S_SEED;
-          S_SEED: state_r <= S_TAIL_READ;
-          S_TAIL_READ: begin
-            state_r <= S_TAIL;
-            tail_cnt_r <= '0;
-          end
-          S_TAIL: begin
-            tail_cnt_r <= tail_cnt_r + 1'b1;
-            if (first_half_start) state_r <= S_RUN;
-          end
-          S_RUN: if (stop_pass || all_done) state_r <= S_OUT_WAIT;
-          S_OUT_WAIT: if (scan_start) state_r <= S_OUT;
-          S_OUT: begin
-            if (scan_done) result_valid_r <= 1'b1;
-            if (out_last) begin
-              state_r <= S_IDLE;
-              result_valid_r <= 1'b0;
-            end
-          end
-          default: state_r <= S_IDLE;
-        endcase
-      end
-    end
-  end
-
-  // block setup, qpp seeds and tail metrics
-  always_ff @(posedge i_clk) begin
-    case (state_r)
-      S_IDLE: begin
-        hdr_r <= blk_hdr;
-        nonzero_r <= blk_nonzero;
-        last_half_r <= HALF_W'({(i_dec_cfg.iter_cap == '0) ? CAP_W'(1) : i_dec_cfg.iter_cap, 1'b0}) -
-            1'b1;
-      end
-      S_QPP:   qpp_r <= i_qpp;
-      S_SEED: begin
-        g0_r <= mod_add(qpp_r.f1, qpp_r.f2, hdr_r.k);
-        g_step_r <= mod_add(qpp_r.f2, qpp_r.f2, hdr_r.k);
-      end
-      S_TAIL_READ: begin
-        for (int j = 0; j < STEPS_PER_BEAT; j++) begin
-          tail_r[j][0] <= sys_word[j*LLR_W+:LLR_W];
-          tail_r[j][1] <= par_word[2*j*LLR_W+:LLR_W];
-          tail_r[j][2] <= par_word[(2*j+1)*LLR_W+:LLR_W];
-        end
-        beta_tail_r <= {sm_start(), sm_start()};
-      end
-      S_TAIL: begin
-        // steps K+2, K+1 and K; the second encoder's tail sits two steps later
-        for (int e = 0; e < N_TYPES; e++) begin
-          case (tail_cnt_r)
-            2'd0:
-            beta_tail_r[e] <= tail_backward(beta_tail_r[e], tail_r[2*e+1][1], tail_r[2*e+1][2]);
-            2'd1: beta_tail_r[e] <= tail_backward(beta_tail_r[e], tail_r[2*e][2], tail_r[2*e+1][0]);
-            default:
-            beta_tail_r[e] <= tail_backward(beta_tail_r[e], tail_r[2*e][0], tail_r[2*e][1]);
-          endcase
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stop_pass) begin
-      final_buf_r  <= scan_half_r[0];
-      iterations_r <= CAP_W'(scan_half_r[HALF_W-1:1]) + 1'b1;
-    end else if (all_done) begin
-      final_buf_r  <= last_half_r[0];
-      iterations_r <= CAP_W'(last_half_r[HALF_W-1:1]) + 1'b1;
-    end
-    if (state_r == S_OUT && scan_done) crc_ok_r <= scan_pass && nonzero_r;
-  end
-
-  // output
-  assign o_bits_valid = (state_r == S_OUT) && out_valid && (!out_word.last || result_valid_r);
-  assign o_bits = out_word;
-  assign o_bits_hdr = hdr_r;
-  assign o_result = '{crc_ok: crc_ok_r, all_zero: !nonzero_r, iterations: iterations_r};
-
   always_comb begin
     o_busy = input_busy;
     if (state_r != S_IDLE) o_busy[hdr_r.slot] = 1'b1;
+    if (out_active_r) o_busy[out_hdr_r.slot] = 1'b1;
   end
 
 `ifndef SYNTHESIS
-  // every trellis index is written exactly once per half-iteration
-  logic [K_W-1:0] half_writes_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) half_writes_r <= '0;
-    else if (wr_valid) half_writes_r <= wr.half_last ? '0 : half_writes_r + 1'b1;
-  end
-
-  a_writes_per_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_valid && wr.half_last |-> half_writes_r == hdr_r.k - 1'b1);
   a_bits_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_kill_valid)
       o_bits_valid && !i_bits_ready |=> o_bits_valid && $stable(
       o_bits
   ));
-  a_window_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_out_r <= WIN_OUT_W'(N_SLOTS_WBUF));
-  a_one_write_per_offset :
+  a_setup_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_valid |-> !written_r[wr.half.parity][wr.addr]);
-  a_read_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && half_r != '0 |-> written_r[~half_r[0]][sys_index]);
-  a_step_in_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> t_r < hdr_r.k && pi_r < hdr_r.k);
-  a_scan_before_reuse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      half_start && !first_half_start && early_stop |-> !(scan_run_r && scan_half_r + 1'b1 == half_r));
+      state_r == S_IDLE |-> setup_buf_r == in_dec_buf);
+  a_checks_balanced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) es_open_r <= 3'(N_SLOTS));
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_release |-> in_full[in_dec_buf]);
 `endif
 
 endmodule

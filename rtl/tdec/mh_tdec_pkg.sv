@@ -7,29 +7,25 @@ package mh_tdec_pkg;
   localparam int SM_W = 12;
   localparam int EXT_W = 8;
   localparam int EXT_MAX = 127;
-  localparam int SUM_W = 10;
+  localparam int SUM_W = 9;
   localparam int SCALE_W = 4;
   localparam int SCALE_SHIFT = 3;
   localparam int WIN = 32;
   localparam int WIN_W = 5;
-  localparam int N_WIN_MAX = K_MAX / WIN;
-  localparam int WIN_IDX_W = $clog2(N_WIN_MAX);
-  localparam int N_SLOTS_WBUF = 4;
-  localparam int WBUF_SLOT_W = 2;
   localparam int HALF_W = 5;
-  localparam int TAIL_STEPS = 3;
   localparam int N_TYPES = 2;
+  localparam int N_SLOTS = 3;
+  localparam int SEQ_W = 8;
+
+  // engines, banks and offsets
+  localparam int LANE_W = 4;
+  localparam int N_LANES_MAX = 16;
+  localparam int OFF_W = 13;
+  localparam int M_MIN = 32;
 
   // input memory words of four trellis steps
-  localparam int IN_WORDS = (K_MAX + 4 + STEPS_PER_BEAT - 1) / STEPS_PER_BEAT;
-  localparam int IN_ADDR_W = $clog2(IN_WORDS);
   localparam int SYS_W = STEPS_PER_BEAT * LLR_W;
   localparam int PAR_W = STEPS_PER_BEAT * 2 * LLR_W;
-
-  // hard decision store, 16 bits per read word
-  localparam int HARD_BANKS = 16;
-  localparam int HARD_WORDS = K_MAX / HARD_BANKS;
-  localparam int HARD_ADDR_W = $clog2(HARD_WORDS);
 
   localparam logic signed [SM_W-1:0] SM_NEG = -SM_W'(512);
   localparam logic signed [LLR_W-1:0] LLR_STRONG_ZERO = LLR_W'(LLR_MAX);
@@ -40,34 +36,89 @@ package mh_tdec_pkg;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [EXT_W-1:0] ext_t;
 
-  // half-iteration attributes carried with each step
+  // one step of a lane, a-priori sum and parity
   typedef struct packed {
-    logic interleaved;
-    logic first_iter;
-    logic parity;
-  } half_info_t;
-
-  // one trellis step into a siso engine
-  typedef struct packed {
-    sum_t sys_apriori;
-    llr_t parity;
-    logic [K_W-1:0] addr;
-    logic [WIN_IDX_W-1:0] win;
-    logic [WIN_W-1:0] pos;
-    logic first;
-    logic win_last;
-    logic half_last;
-    half_info_t half;
+    sum_t s;
+    llr_t p;
   } step_t;
 
-  // one extrinsic and hard decision write from a siso engine
+  // qpp address in bank and offset form, pi = bank * M + offset
   typedef struct packed {
-    logic [K_W-1:0] addr;
-    ext_t ext;
-    logic hard;
+    logic [OFF_W-1:0] off;
+    logic [N_LANES_MAX-1:0][LANE_W-1:0] bank;
+  } qpp_addr_t;
+
+  // window-top seed of the descending recursion, pi(top) and g(top - 1)
+  typedef struct packed {
+    qpp_addr_t pi;
+    qpp_addr_t g;
+  } qpp_seed_t;
+
+  // block geometry and settings, fixed for the decode of one block
+  typedef struct packed {
+    logic [K_W-1:0] k;
+    logic [OFF_W-1:0] m;
+    logic [LANE_W:0] p;
+    logic [LANE_W-1:0] p_mask;
+    logic [WIN_W-1:0] n_win;
+    logic [HALF_W-1:0] last_half;
+    logic early_stop;
+    logic [SCALE_W-1:0] scale;
+    logic nonzero;
+  } geom_t;
+
+  // reader step, at the memory read
+  typedef struct packed {
+    logic valid;
+    logic interleaved;
+    logic use_ext;
+    logic first_iter;
+    logic [OFF_W-1:0] t;
+    qpp_addr_t addr;
+    logic top;
+    logic bottom;
+    logic [1:0] slot;
+    logic [WIN_W-1:0] pos;
+    logic pro;
+    logic train;
+    logic seg;
+  } rd_ctl_t;
+
+  // forward step, at the window buffer read
+  typedef struct packed {
+    logic valid;
+    logic [1:0] slot;
+    logic [WIN_W-1:0] pos;
+    logic first;
+    logic pro_first;
+    logic handoff;
+    logic interleaved;
+    logic first_iter;
+  } fw_ctl_t;
+
+  // backward step, at the forward metric read
+  typedef struct packed {
+    logic valid;
+    logic [1:0] slot;
+    logic [WIN_W-1:0] pos;
+    logic first;
+    logic bottom;
+    logic seg;
+    logic [1:0] trained_slot;
+    logic [WIN_W-1:0] win;
+    logic interleaved;
+    logic first_iter;
+  } bw_ctl_t;
+
+  // extrinsic and decision write of one step of all lanes
+  typedef struct packed {
+    logic valid;
+    qpp_addr_t addr;
+    logic [1:0] dbuf;
+    logic parity;
+    logic [HALF_W-1:0] half;
     logic half_last;
-    half_info_t half;
-  } wr_t;
+  } wr_ctl_t;
 
   // encoder output for input u in state {s1, s2, s3}
   function automatic logic enc_parity(input logic [2:0] state, input logic u);
@@ -82,25 +133,22 @@ package mh_tdec_pkg;
     return {fb, state[2], state[1]};
   endfunction
 
-  // branch metric up to a per-step constant
-  function automatic sm_t gamma(input sum_t sys_apriori, input llr_t parity, input logic u,
-                                input logic p);
+  function automatic sm_t gamma(input sum_t s, input llr_t parity, input logic u, input logic p);
     sm_t value;
     value = '0;
-    if (!u) value = value + SM_W'(sys_apriori);
+    if (!u) value = value + SM_W'(s);
     if (!p) value = value + SM_W'(parity);
     return value;
   endfunction
 
-  // modulo compare of normalized metrics
+  // modulo compare of metrics
   function automatic sm_t sm_max(input sm_t a, input sm_t b);
     sm_t diff;
     diff = a - b;
     return diff[SM_W-1] ? b : a;
   endfunction
 
-  function automatic sm_vec_t acs_forward(input sm_vec_t alpha, input sum_t sys_apriori,
-                                          input llr_t parity);
+  function automatic sm_vec_t acs_forward(input sm_vec_t alpha, input sum_t s, input llr_t parity);
     sm_vec_t next;
     for (int n = 0; n < N_STATES; n++) begin
       sm_t cand[2];
@@ -111,23 +159,21 @@ package mh_tdec_pkg;
         prev = {n[1], n[0], s3[0]};
         u = n[2] ^ n[0] ^ s3[0];
         p = n[2] ^ n[1] ^ s3[0];
-        cand[s3] = alpha[prev] + gamma(sys_apriori, parity, u, p);
+        cand[s3] = alpha[prev] + gamma(s, parity, u, p);
       end
       next[n] = sm_max(cand[0], cand[1]);
     end
     return next;
   endfunction
 
-  function automatic sm_vec_t acs_backward(input sm_vec_t beta, input sum_t sys_apriori,
-                                           input llr_t parity);
+  function automatic sm_vec_t acs_backward(input sm_vec_t beta, input sum_t s, input llr_t parity);
     sm_vec_t next;
-    for (int s = 0; s < N_STATES; s++) begin
+    for (int m = 0; m < N_STATES; m++) begin
       sm_t cand[2];
       for (int u = 0; u < 2; u++) begin
-        cand[u] = beta[enc_next(3'(s), u[0])] +
-            gamma(sys_apriori, parity, u[0], enc_parity(3'(s), u[0]));
+        cand[u] = beta[enc_next(3'(m), u[0])] + gamma(s, parity, u[0], enc_parity(3'(m), u[0]));
       end
-      next[s] = sm_max(cand[0], cand[1]);
+      next[m] = sm_max(cand[0], cand[1]);
     end
     return next;
   endfunction
@@ -136,25 +182,37 @@ package mh_tdec_pkg;
   function automatic sm_vec_t tail_backward(input sm_vec_t beta, input llr_t sys,
                                             input llr_t parity);
     sm_vec_t next;
-    for (int s = 0; s < N_STATES; s++) begin
+    for (int m = 0; m < N_STATES; m++) begin
       logic [2:0] state;
       logic u;
       logic z;
       sm_t g;
-      state = 3'(s);
+      state = 3'(m);
       u = state[1] ^ state[0];
       z = state[2] ^ state[0];
       g = '0;
       if (!u) g = g + SM_W'(sys);
       if (!z) g = g + SM_W'(parity);
-      next[s] = beta[{1'b0, state[2], state[1]}] + g;
+      next[m] = beta[{1'b0, state[2], state[1]}] + g;
     end
     return next;
   endfunction
 
-  function automatic sm_vec_t sm_start();
+  // engines of a block, the largest power of two up to the build's count that divides K and
+  // leaves at least 32 steps per engine
+  function automatic logic [2:0] lanes_log2(input logic [K_W-1:0] k, input int n_engines);
+    logic [2:0] best;
+    best = '0;
+    for (int l = 1; l <= 4; l++) begin
+      if ((1 << l) <= n_engines && (k & K_W'((1 << l) - 1)) == '0 && (k >> l) >= K_W'(M_MIN))
+        best = 3'(l);
+    end
+    return best;
+  endfunction
+
+  function automatic sm_vec_t sm_known();
     sm_vec_t value;
-    for (int s = 0; s < N_STATES; s++) value[s] = (s == 0) ? '0 : SM_NEG;
+    for (int m = 0; m < N_STATES; m++) value[m] = (m == 0) ? '0 : SM_NEG;
     return value;
   endfunction
 

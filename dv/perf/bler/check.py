@@ -69,6 +69,9 @@ def main():
     rtl_bit_errors = 0
     ref_bit_errors = 0
     rtl_iterations = []
+    fixed = expect["fixed"]
+    fixed_errors = sum(any(a != b for a, b in zip(fixed[i], sent[i])) for i in range(blocks))
+    mismatches = []
     for index in range(blocks):
         fields = lines.get(index, ["MISSING"])
         ref_wrong = sum(a != b for a, b in zip(reference[index], sent[index]))
@@ -88,6 +91,17 @@ def main():
         rtl_only += rtl_wrong > 0 and ref_wrong == 0
         ref_only += ref_wrong > 0 and rtl_wrong == 0
         rtl_iterations.append(iterations)
+        if (decided != fixed[index] or iterations != expect["fixed_iterations"][index]
+                or crc_ok != expect["fixed_crc_ok"][index]):
+            first = next((i for i, (a, b) in enumerate(zip(fixed[index], decided)) if a != b),
+                         None)
+            mismatches.append("block %d: model bit %s iterations %d crc %d, rtl bit %s "
+                              "iterations %d crc %d, first differing bit %s" % (
+                                  index, fixed[index][first] if first is not None else "-",
+                                  expect["fixed_iterations"][index],
+                                  expect["fixed_crc_ok"][index],
+                                  decided[first] if first is not None else "-", iterations, crc_ok,
+                                  first))
         if not 1 <= iterations <= expect["cap"]:
             failures.append("block %d: %d iterations, cap %d" % (index, iterations, expect["cap"]))
         if crc_ok and rtl_wrong:
@@ -110,6 +124,12 @@ def main():
     print("%-6s %7d %7d  %6.3f  %.3f to %.3f    %10d %10.2f" % (
         "float", ref_errors, blocks, ref_bler, ref_low, ref_high, ref_bit_errors, mean_ref))
     print("blocks lost by the rtl only %d, by the float model only %d" % (rtl_only, ref_only))
+    print("fixed-point model %d errors; rtl differs from it in %d blocks" % (
+        fixed_errors, len(mismatches)))
+    for mismatch in mismatches[:10]:
+        print("MISMATCH", mismatch)
+    if mismatches:
+        failures.append("rtl differs from the fixed-point model in %d blocks" % len(mismatches))
 
     if rtl_bler > TARGET_BLER:
         failures.append("rtl BLER %.3f above %.2f" % (rtl_bler, TARGET_BLER))

@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 import coding  # noqa: E402
 import tables  # noqa: E402
+import tdec_fixed  # noqa: E402
 import turbo  # noqa: E402
 
 K = 6144
@@ -22,24 +23,11 @@ EBN0_DB = 0.43
 ITERATION_CAP = 8
 SCALE_EIGHTHS = 6
 BATCH = 25
+FIXED_BATCH = 100
 
 
 def make_block(index, ebn0_db, seed):
-    rng = np.random.default_rng([seed, index])
-    f1, f2 = tables.qpp_params(K)
-    payload = rng.integers(0, 2, K - coding.CRC_LEN, dtype=np.uint8)
-    bits = np.concatenate([payload, coding.crc_bits(payload, tables.crc_poly_a())])
-    streams = turbo.turbo_encode(bits, f1, f2)
-
-    # d0, d1, d2 of each step go out together, two bits a symbol
-    coded = np.stack(streams, axis=1).reshape(-1)
-    rate = K / (3.0 * (K + 4))
-    noise_var = 1.0 / (QM * rate * 10.0 ** (ebn0_db / 10.0))
-    symbols = coding.modulate(coded, QM)
-    noise = rng.normal(0.0, np.sqrt(noise_var / 2.0), (len(symbols), 2))
-    received = symbols + noise[:, 0] + 1j * noise[:, 1]
-    soft = coding.soft_values(coding.maxlog_llr(received, noise_var, QM))
-    return bits, soft.reshape(K + 4, 3)
+    return tdec_fixed.awgn_block(index, ebn0_db, seed, K, QM)
 
 
 def float_decode(soft):
@@ -78,6 +66,15 @@ def main():
     reference = np.concatenate(reference)
     runs = np.concatenate(runs)
 
+    # the decoder's own fixed-point model, bit for bit
+    f1, f2 = tables.qpp_params(K)
+    parts = [tdec_fixed.decode(part[:, :, 0], part[:, :, 1], part[:, :, 2], f1, f2,
+                               ITERATION_CAP, SCALE_EIGHTHS, True)
+             for part in np.array_split(soft, -(-args.blocks // FIXED_BATCH))]
+    fixed_hard = np.concatenate([part.hard for part in parts])
+    fixed_iterations = np.concatenate([part.iterations for part in parts])
+    fixed_crc_ok = np.concatenate([part.crc_ok for part in parts])
+
     k_idx = tables.block_sizes().index(K)
     with open(os.path.join(args.out_dir, "bler_blocks.txt"), "w") as f:
         f.write("%d %d %d %d %d\n" % (args.blocks, K, k_idx, ITERATION_CAP, SCALE_EIGHTHS))
@@ -94,13 +91,18 @@ def main():
             "sent": ["".join(map(str, b)) for b in sent.tolist()],
             "reference": ["".join(map(str, b)) for b in reference.tolist()],
             "reference_iterations": runs.tolist(),
+            "fixed": ["".join(map(str, b)) for b in fixed_hard.tolist()],
+            "fixed_iterations": fixed_iterations.tolist(),
+            "fixed_crc_ok": fixed_crc_ok.astype(int).tolist(),
         }, f)
 
     saturated = np.mean(np.abs(soft) == coding.LLR_MAX)
     errors = int(np.count_nonzero((reference != sent).any(axis=1)))
+    fixed_errors = int(np.count_nonzero((fixed_hard != sent).any(axis=1)))
     print("gen.py: %d blocks, K %d, Eb/N0 %.2f dB, seed %d, %.2f %% of soft values saturated, "
-          "float BLER %d/%d" % (args.blocks, K, args.ebn0, args.seed, 100.0 * saturated, errors,
-                                args.blocks))
+          "float BLER %d/%d, fixed-point BLER %d/%d" % (args.blocks, K, args.ebn0, args.seed,
+                                                     100.0 * saturated, errors, args.blocks,
+                                                     fixed_errors, args.blocks))
 
 
 if __name__ == "__main__":

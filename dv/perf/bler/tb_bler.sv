@@ -63,7 +63,7 @@ module tb_bler;
   );
 
   mh_tdec #(
-      .N_ENGINES(1)
+      .N_ENGINES(N_ENGINES)
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

@@ -3,131 +3,137 @@ import json
 import os
 import sys
 
-KILL_TIMEOUT = 2
-KILL_PARITY = 3
-EXPECTED_LINE = {"parity_input": ["ERR", str(KILL_PARITY)], "parity_ext": ["ERR", str(KILL_PARITY)],
-                 "timeout": ["ERR", str(KILL_TIMEOUT)], "kill": ["KILL"], "kill_load": ["KILL"],
-                 "kill_wait": ["KILL"]}
-POLY_A = 0x864CFB
-POLY_B = 0x800063
-WINDOW = 32
-PIPELINE_ALLOWANCE = 32
-MID_EXTRA_BLOCK_ERRORS = 1
+PERIOD_LIMIT = 6134
 
 
-def crc24(bits, poly):
-    state = 0
-    for b in bits:
-        feedback = ((state >> 23) & 1) ^ int(b)
-        state = (state << 1) & 0xFFFFFF
-        if feedback:
-            state ^= poly
-    return state
-
-
-def unpack(words, k):
-    bits = []
-    for w in words:
-        value = int(w, 16)
-        bits += [(value >> j) & 1 for j in range(16)]
-    return bits[:k]
+def bit_difference(expected, seen):
+    for word in range(0, min(len(expected), len(seen)), 4):
+        a = int(expected[word:word + 4], 16)
+        b = int(seen[word:word + 4], 16)
+        if a != b:
+            bit = ((a ^ b) & -(a ^ b)).bit_length() - 1
+            return 4 * word + bit, (a >> bit) & 1, (b >> bit) & 1
+    return None
 
 
 def main():
     build = sys.argv[1]
     with open(os.path.join(build, "tdec_expect.json")) as f:
         blocks = json.load(f)
-    by_block = {}
+    outputs = {}
+    errors = {}
+    injected = []
     failures = []
     with open(os.path.join(build, "tdec_out.txt")) as f:
         for line in f:
             fields = line.split()
             if not fields:
                 continue
+            if fields[0] == "INJECT":
+                injected.append(fields[1])
+                continue
             index = int(fields[0])
-            if index in by_block:
-                failures.append("block %d reported twice" % index)
-            by_block[index] = fields[1:]
-    if sorted(by_block) != list(range(len(blocks))):
-        failures.append("%d blocks reported, %d expected" % (len(by_block), len(blocks)))
-    lines = [by_block.get(n, ["MISSING"]) for n in range(len(blocks))]
-    mid_rtl_errors = 0
-    mid_ref_errors = 0
-    mid_rtl_bits = 0
-    mid_ref_bits = 0
-    mid_extra = 0
-    print("%-14s %5s %4s %3s %4s %7s %7s %6s %9s %7s" % (
-        "block", "K", "crc", "az", "iter", "cycles", "run", "halves", "run/half", "budget"))
-    for block, fields in zip(blocks, lines):
-        k = block["k"]
-        name = block["name"]
-        if block["event"] in EXPECTED_LINE or fields[0] in ("ERR", "KILL"):
-            expected = EXPECTED_LINE.get(block["event"])
-            print("%-14s %5d %s" % (name, k, " ".join(fields)))
-            if fields != expected:
-                failures.append("%s: got %s, expected %s" % (name, " ".join(fields), expected))
+            if fields[1] == "OUT":
+                if index in outputs:
+                    failures.append("block %d: output twice" % index)
+                crc_ok, all_zero, iterations, cycle, beats = (int(x) for x in fields[2:7])
+                words = fields[7] if len(fields) > 7 else ""
+                outputs[index] = (crc_ok, all_zero, iterations, cycle, beats, words)
+            elif fields[1] == "ERR":
+                errors.setdefault(index, []).append(int(fields[2]))
+            else:
+                failures.append("unparsed line: %s" % line.strip())
+
+    mismatches = 0
+    for index, block in enumerate(blocks):
+        case = "block %d %s: K=%d P=%d (f1, f2)=(%d, %d) seed %d cap %d scale %d early %d" % (
+            index, block["name"], block["k"], block["p"], block["f1"], block["f2"],
+            block["seed"], block["cap"], block["scale"], block["early"])
+        outcome = block["outcome"]
+        seen_out = outputs.get(index)
+        seen_err = errors.get(index, [])
+        if outcome == "KILL":
+            if seen_out or seen_err:
+                failures.append("%s: killed, but seen %s" % (
+                    case, "output" if seen_out else "error %s" % seen_err))
             continue
-        n_words = (k + 15) // 16
-        words = fields[0:n_words] if len(fields[0]) == 4 else None
-        # the testbench writes the beats without separators
-        text = fields[0]
-        words = [text[4 * i:4 * i + 4] for i in range(len(text) // 4)]
-        crc_ok, all_zero, iterations, cycles, run, halves, beats = (int(x) for x in fields[1:8])
-        name = block["name"]
-        if len(words) != n_words or beats != n_words:
-            failures.append("%s: %d beats, %d expected" % (name, len(words), n_words))
+        if outcome.startswith("ERR"):
+            reason = int(outcome.split()[1])
+            if seen_err != [reason] or seen_out:
+                failures.append("%s: expected error reason %d only, seen errors %s%s" % (
+                    case, reason, seen_err, " and output" if seen_out else ""))
             continue
-        decided = unpack(words, k)
-        poly = POLY_B if block["c"] > 1 else POLY_A
-        crc_pass = crc24(decided, poly) == 0
-        per_half = run / halves if halves else float("inf")
-        budget = k + WINDOW + PIPELINE_ALLOWANCE
-        print("%-14s %5d %4d %3d %4d %7d %7d %6d %9.1f %7d" % (
-            name, k, crc_ok, all_zero, iterations, cycles, run, halves, per_half, budget))
-        if block["zero"]:
-            if crc_ok != 0 or all_zero != 1:
-                failures.append("%s: all-zero block gave crc_ok %d all_zero %d" % (name, crc_ok, all_zero))
+        if seen_err:
+            failures.append("%s: expected output, seen error %s" % (case, seen_err))
             continue
-        if all_zero:
-            failures.append("%s: all_zero set" % name)
-        if crc_ok != int(crc_pass):
-            failures.append("%s: crc_ok %d but the decided bits %s the crc" % (
-                name, crc_ok, "pass" if crc_pass else "fail"))
-        if not 1 <= iterations <= block["cap"]:
-            failures.append("%s: %d iterations, cap %d" % (name, iterations, block["cap"]))
-        if not block["early_stop"] and iterations != block["cap"]:
-            failures.append("%s: early stop off but %d iterations" % (name, iterations))
-        if per_half > budget:
-            failures.append("%s: %.1f cycles per half-iteration, budget %d" % (name, per_half, budget))
-        if block["mode"] == "high":
-            if decided != block["bits"]:
-                wrong = sum(a != b for a, b in zip(decided, block["bits"]))
-                failures.append("%s: %d bits differ from the sent bits" % (name, wrong))
-        else:
-            sent = block["bits"]
-            ref = block["reference"]
-            rtl_wrong = sum(a != b for a, b in zip(decided, sent))
-            ref_wrong = sum(a != b for a, b in zip(ref, sent))
-            mid_rtl_bits += rtl_wrong
-            mid_ref_bits += ref_wrong
-            mid_rtl_errors += rtl_wrong > 0
-            mid_ref_errors += ref_wrong > 0
-            if rtl_wrong > 0 and ref_wrong == 0:
-                mid_extra += 1
-            print("    sent-bit errors: rtl %d, float reference %d" % (rtl_wrong, ref_wrong))
-    print("moderate snr: block errors rtl %d reference %d, bit errors rtl %d reference %d" % (
-        mid_rtl_errors, mid_ref_errors, mid_rtl_bits, mid_ref_bits))
-    # listed as a known issue: the windowed fixed-point decoder loses blocks near the
-    # waterfall that the unwindowed float reference still decodes
-    if mid_extra > MID_EXTRA_BLOCK_ERRORS:
-        print("KNOWN ISSUE: %d blocks failed in the rtl that the float reference decoded, "
-              "at most %d allowed" % (mid_extra, MID_EXTRA_BLOCK_ERRORS))
+        if seen_out is None:
+            failures.append("%s: expected output, none seen" % case)
+            continue
+        crc_ok, all_zero, iterations, _, beats, words = seen_out
+        expected_words = block["hard"]
+        if len(words) != len(expected_words) or beats != len(expected_words) // 4:
+            failures.append("%s: %d beats, expected %d" % (case, beats, len(expected_words) // 4))
+            continue
+        problems = []
+        difference = bit_difference(expected_words, words)
+        if difference:
+            wrong = sum(bin(int(a, 16) ^ int(b, 16)).count("1") for a, b in zip(
+                [expected_words[i:i + 4] for i in range(0, len(words), 4)],
+                [words[i:i + 4] for i in range(0, len(words), 4)]))
+            problems.append("decision bit %d expected %d seen %d (%d bits differ)" % (
+                difference[0], difference[1], difference[2], wrong))
+        if iterations != block["iterations"]:
+            problems.append("iterations expected %d seen %d (model stops after half-iteration %d)"
+                            % (block["iterations"], iterations, block["halves"]))
+        if crc_ok != block["crc_ok"]:
+            problems.append("crc_ok expected %d seen %d" % (block["crc_ok"], crc_ok))
+        if all_zero != block["all_zero"]:
+            problems.append("all_zero expected %d seen %d" % (block["all_zero"], all_zero))
+        if problems:
+            mismatches += 1
+            failures.append("%s: %s" % (case, "; ".join(problems)))
+
+    # blocks leave in order
+    order = sorted(outputs)
+    cycles = [outputs[i][3] for i in order]
+    if cycles != sorted(cycles):
+        failures.append("blocks left out of order: %s" % order)
+    if sorted(injected) != ["ext", "input"]:
+        failures.append("parity injections acknowledged: %s, expected one input and one ext"
+                        % injected)
+
+    # steady-state period, back to back at six iterations without early stop
+    groups = {}
+    for index, block in enumerate(blocks):
+        if block["group"]:
+            groups.setdefault(block["group"], []).append(index)
+    print("%6s %3s %5s %10s %13s %12s" % ("K", "P", "M", "cycles", "cycles/step", "f1, f2"))
+    for group in sorted(groups, key=lambda name: (int(name.split("/")[0]), name)):
+        members = groups[group]
+        done = [outputs[i][3] for i in members if i in outputs]
+        k = blocks[members[0]]["k"]
+        p = blocks[members[0]]["p"]
+        if len(done) != len(members):
+            failures.append("K=%d: %d of %d period blocks missing" % (
+                k, len(members) - len(done), len(members)))
+            continue
+        # the first block carries its own load, the later ones run back to back
+        period = max(b - a for a, b in zip(done[1:], done[2:]))
+        table = "%d, %d" % (blocks[members[0]]["f1"], blocks[members[0]]["f2"])
+        print("%6d %3d %5d %10d %13.2f %12s" % (k, p, k // p, period, period / k, table))
+        if k == 6144 and period > PERIOD_LIMIT:
+            failures.append("K=6144 (f1, f2 = %s): %d cycles per block at six iterations, limit %d"
+                            % (table, period, PERIOD_LIMIT))
+
+    decoded = sum(1 for b in blocks if b["outcome"] == "OUT")
+    print("%d blocks, %d with output compared to the fixed-point model, %d mismatches" % (
+        len(blocks), decoded, mismatches))
     for failure in failures:
         print("FAIL", failure)
     if failures:
         print("check.py: TEST FAILED")
         sys.exit(1)
-    print("check.py: all blocks match")
+    print("check.py: all blocks match the fixed-point model")
 
 
 if __name__ == "__main__":

@@ -1,180 +1,253 @@
 #!/usr/bin/env python3
 import json
 import os
+import random
 import sys
+import time
 
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
+import coding  # noqa: E402
 import tables  # noqa: E402
+import tdec_fixed  # noqa: E402
+import turbo  # noqa: E402
 
-try:
-    import turbo as model_turbo  # noqa: E402
-    MODEL = hasattr(model_turbo, "turbo_encode") and hasattr(model_turbo, "maxlog_decode")
-except ImportError:
-    MODEL = False
-
-POLY_A = 0x864CFB
-POLY_B = 0x800063
 LLR_MAX = 31
-SCALE_EIGHTHS = 6
-ITERATION_CAP = 6
+CAP = 6
+SCALE = 6
 WATCHDOG = 0xFFFFF
-EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait", "restart"]
-
-
-def block_size_index(k):
-    sizes = [k for k, _, _ in tables.qpp_table()]
-    return sizes.index(k)
-
-
-def qpp_params(k):
-    for size, f1, f2 in tables.qpp_table():
-        if size == k:
-            return f1, f2
-    raise KeyError(k)
-
-
-def crc24(bits, poly):
-    state = 0
-    for b in bits:
-        feedback = ((state >> 23) & 1) ^ int(b)
-        state = (state << 1) & 0xFFFFFF
-        if feedback:
-            state ^= poly
-    return state
-
-
-def with_crc(bits, poly):
-    crc = crc24(bits, poly)
-    return list(bits) + [(crc >> (23 - i)) & 1 for i in range(24)]
+EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait",
+          "restart"]
+KILL_TIMEOUT = 2
+KILL_PARITY = 3
+ERROR_REASON = {"parity_input": KILL_PARITY, "parity_ext": KILL_PARITY, "timeout": KILL_TIMEOUT}
+KILLED = ("kill", "kill_load", "kill_wait")
+# events that need the decoder idle when the block arrives
+ALONE = ("parity_ext", "kill", "timeout")
+TABLE_6144 = [(263, 480), (385, 384)]
+HIGH = 2.0
 
 
 def channel(d, es_n0_db, rng):
-    # bpsk, positive llr means bit 0, one unit is 0.25 nat
+    # bpsk, positive llr for bit 0, four units a nat
     sigma2 = 1.0 / (2.0 * 10.0 ** (es_n0_db / 10.0))
     y = (1.0 - 2.0 * d.astype(float)) + rng.normal(0.0, np.sqrt(sigma2), d.shape)
-    llr = np.rint(4.0 * 2.0 * y / sigma2)
-    return np.clip(llr, -LLR_MAX, LLR_MAX).astype(int)
+    return np.clip(np.rint(4.0 * 2.0 * y / sigma2), -LLR_MAX, LLR_MAX).astype(int)
 
 
-def make_block(name, k, c, cb, filler, es_n0_db, seed, early_stop=1, zero=False, cap=ITERATION_CAP,
-               event="none", watchdog=WATCHDOG):
-    rng = np.random.default_rng(seed)
-    f1, f2 = qpp_params(k)
-    poly = POLY_B if c > 1 else POLY_A
-    payload = [int(b) for b in rng.integers(0, 2, k - 24 - filler)]
-    # fillers lead and do not change a crc that starts from zero
-    bits = np.array([0] * filler + with_crc(payload, poly), dtype=np.uint8)
-    assert crc24(bits, poly) == 0
-    d0, d1, d2 = model_turbo.turbo_encode(bits, f1, f2)
-    llr = [channel(np.asarray(d, dtype=np.uint8), es_n0_db, rng) for d in (d0, d1, d2)]
-    if zero:
-        llr = [np.zeros(k + 4, dtype=int) for _ in range(3)]
-    elif cb == 0 and filler:
-        # fillers go over the air as 0
-        llr[0][:filler] = 0
-        llr[1][:filler] = 0
+def codeword(k, c, filler, table, rng):
+    poly = tables.crc_poly_b() if c > 1 else tables.crc_poly_a()
+    payload = rng.integers(0, 2, k - coding.CRC_LEN - filler, dtype=np.uint8)
+    if c > 1:
+        head = np.concatenate([np.zeros(filler, dtype=np.uint8), payload])
+        bits = np.concatenate([head, coding.crc_bits(head, poly)])
+    else:
+        bits = np.concatenate([np.zeros(filler, dtype=np.uint8), payload,
+                               coding.crc_bits(payload, poly)])
+    return bits, turbo.turbo_encode(bits, *table)
+
+
+def make(name, k, es_n0_db, seed, c=1, cb=0, filler=0, early=1, cap=CAP, scale=SCALE,
+         watchdog=WATCHDOG, event="none", table=None, kind="codeword", full_rate=0,
+         kill_delay=0, group=""):
+    rng = np.random.default_rng([k, seed])
+    table = tuple(tables.qpp_params(k)) if table is None else tuple(table)
+    bits, streams = codeword(k, c, filler, table, rng)
+    if kind == "zero":
+        llr = np.zeros((3, k + 4), dtype=int)
+    elif kind == "noise":
+        # values that fit no codeword and reach the input limits
+        llr = rng.choice([-LLR_MAX, -LLR_MAX + 1, LLR_MAX - 1, LLR_MAX], (3, k + 4))
+    else:
+        llr = np.array([channel(np.asarray(d, dtype=np.uint8), es_n0_db, rng) for d in streams])
+    if filler:
+        llr[0, :filler] = LLR_MAX
+        llr[1, :filler] = 0
     return {
-        "name": name, "k": k, "k_idx": block_size_index(k), "c": c, "cb": cb,
-        "filler": filler, "es_n0_db": es_n0_db, "early_stop": early_stop, "cap": cap,
-        "zero": zero, "bits": bits.tolist(), "llr": [x.tolist() for x in llr],
-        "event": event, "watchdog": watchdog,
+        "name": name, "k": k, "k_idx": tables.block_sizes().index(k), "c": c, "cb": cb,
+        "filler": filler, "early": early, "cap": cap, "scale": scale, "watchdog": watchdog,
+        "event": event, "f1": table[0], "f2": table[1], "kind": kind, "es_n0_db": es_n0_db,
+        "seed": seed, "full_rate": full_rate, "kill_delay": kill_delay, "group": group,
+        "bits": bits, "llr": llr,
     }
 
 
-def reference(block):
-    # float max-log-MAP on the same soft values, fillers forced as the decoder does
-    k = block["k"]
-    l0, l1, l2 = (np.array(x, dtype=float) for x in block["llr"])
-    if block["cb"] == 0 and block["filler"]:
-        l0[:block["filler"]] = LLR_MAX
-        l1[:block["filler"]] = 0
-    f1, f2 = qpp_params(k)
-    hard, _ = model_turbo.maxlog_decode(l0, l1, l2, f1, f2, block["cap"], SCALE_EIGHTHS / 8.0)
-    return [int(b) for b in hard]
+def block_list():
+    blocks = []
+    add = blocks.append
+    rng = random.Random(0x7DEC)
+
+    # one size per engine count, back to back
+    add(make("k40_filler", 40, HIGH, 1, c=1, filler=8))
+    add(make("k64_cb1", 64, -1.0, 2, c=2, cb=1))
+    add(make("k136", 136, -2.0, 3))
+    add(make("k256", 256, -2.5, 4))
+    add(make("k528", 528, -3.0, 5, c=3, cb=2))
+    add(make("k1024_filler", 1024, -3.5, 6, c=2, cb=0, filler=16))
+    add(make("k6144", 6144, -4.2, 7, c=2, cb=1))
+    add(make("k6144_first", 6144, HIGH, 8))
+    add(make("k48", 48, -1.0, 9, filler=16))
+    add(make("k72", 72, -1.5, 10, c=2, cb=0, filler=8))
+    add(make("k200", 200, -2.0, 11))
+    add(make("k320", 320, -2.5, 12, c=2, cb=1))
+    add(make("k1008", 1008, -3.5, 13))
+    add(make("k2240", 2240, -3.9, 14, c=4, cb=3))
+    add(make("k3136_low", 3136, -6.0, 15))
+    add(make("k4032", 4032, -4.0, 16, c=2, cb=0, filler=56))
+    add(make("k5952", 5952, -4.1, 17))
+    add(make("k64_low", 64, -5.0, 22))
+    add(make("k256_low", 256, -5.0, 23))
+    add(make("k6144_low", 6144, -5.5, 24))
+    add(make("k40_zero", 40, HIGH, 18, filler=8, kind="zero"))
+    add(make("k1056_zero", 1056, HIGH, 19, c=2, cb=1, kind="zero"))
+    add(make("k512_noise", 512, HIGH, 20, kind="noise"))
+    add(make("k104_noise", 104, HIGH, 21, c=2, cb=0, filler=24, kind="noise"))
+
+    # early stop off, other caps and scales
+    add(make("k528_full", 528, -3.0, 30, c=3, cb=1, early=0, cap=3))
+    add(make("k2240_full", 2240, -3.9, 31, early=0, cap=3))
+    add(make("k256_cap1", 256, -1.0, 32, early=0, cap=1))
+    add(make("k1024_cap15", 1024, -5.5, 33, cap=15, scale=15))
+    add(make("k136_scale0", 136, 0.0, 34, cap=2, scale=0))
+    add(make("k6144_scale8", 6144, -4.3, 35, cap=4, scale=8))
+
+    # other legal tables through i_qpp
+    for n, table in enumerate(TABLE_6144):
+        add(make("k6144_table%d" % n, 6144, -4.2, 40 + n, table=table))
+    for n, k in enumerate([40, 64, 136, 256, 1024, 4096]):
+        add(make("k%d_random" % k, k, -2.5 if k < 1000 else -4.0, 50 + n,
+                 table=tdec_fixed.random_qpp(k, rng)))
+
+    # a spread of the other sizes, back to back, every second one with a random table
+    sizes = tables.block_sizes()
+    for n, index in enumerate(range(3, len(sizes), 9)):
+        k = sizes[index]
+        es_n0 = -1.5 if k < 200 else -2.5 if k < 600 else -3.5 if k < 2000 else -4.0
+        table = tdec_fixed.random_qpp(k, rng) if n % 2 else None
+        add(make("sweep%d" % k, k, es_n0, 100 + n, table=table))
+
+    # error paths, each followed by a clean block
+    add(make("parity_input", 528, HIGH, 60, event="parity_input"))
+    add(make("after_parity", 528, HIGH, 61, c=2, cb=1))
+    add(make("parity_ext", 1008, HIGH, 62, early=0, event="parity_ext"))
+    add(make("timeout", 1008, HIGH, 63, early=0, event="timeout", watchdog=500))
+    add(make("kill", 2240, HIGH, 64, early=0, event="kill", kill_delay=600))
+    add(make("after_kill", 104, HIGH, 65))
+    add(make("kill_load", 1008, HIGH, 66, event="kill_load"))
+    add(make("after_load", 528, HIGH, 67, c=2, cb=1))
+    add(make("long", 6144, -4.2, 68, early=0))
+    add(make("kill_wait", 528, HIGH, 69, early=0, event="kill_wait"))
+    add(make("after_wait", 40, HIGH, 70, filler=8))
+    add(make("before_restart", 3136, HIGH, 71, early=0))
+    add(make("restart", 1008, HIGH, 72, early=0, event="restart"))
+    add(make("restart_beat", 528, HIGH, 73, early=0, c=2, cb=1, event="restart"))
+    add(make("restart_zero", 40, HIGH, 74, early=0, filler=8, kind="zero", event="restart"))
+
+    # throughput and capacity, six iterations without early stop at full rate
+    for n in range(4):
+        add(make("tput%d" % n, 6144, -4.2, 80 + n, early=0, full_rate=1, group="6144"))
+    others = TABLE_6144 + [tdec_fixed.random_qpp(6144, rng) for _ in range(3)]
+    for t, table in enumerate(others):
+        for n in range(3):
+            add(make("tput_t%d_%d" % (t, n), 6144, -4.2, 300 + 3 * t + n, early=0, full_rate=1,
+                     group="6144/%d" % t, table=table))
+    for k in [40, 64, 136, 256, 528, 1024, 2048, 4096]:
+        for n in range(3):
+            add(make("cap%d_%d" % (k, n), k, -3.0, 90 + n, early=0, full_rate=1, group=str(k)))
+    return blocks
+
+
+# a restarted block first receives part of another codeword
+FIRST_PASS = {"restart": (126, 0), "restart_beat": (66, 1), "restart_zero": (5, 1)}
+
+
+def mark_barriers(blocks):
+    current = None
+    table_now = {k: tuple(t) for k, *t in tables.qpp_table()}
+    for index, block in enumerate(blocks):
+        config = (block["cap"], block["scale"], block["early"], block["watchdog"])
+        table = (block["f1"], block["f2"])
+        block["barrier"] = int(index == 0 or config != current or table_now[block["k"]] != table
+                               or block["event"] in ALONE or blocks[index - 1]["event"] in ALONE)
+        current = config
+        table_now[block["k"]] = table
+
+
+def expect(blocks):
+    for block in blocks:
+        block["p"] = tdec_fixed.engine_count(block["k"])
+        if block["event"] in KILLED:
+            block["outcome"] = "KILL"
+            continue
+        if block["event"] in ERROR_REASON:
+            block["outcome"] = "ERR %d" % ERROR_REASON[block["event"]]
+            continue
+        llr = block["llr"]
+        result = tdec_fixed.decode(llr[0][None], llr[1][None], llr[2][None], block["f1"],
+                                   block["f2"], block["cap"], block["scale"],
+                                   bool(block["early"]), block["filler"], block["c"] > 1)
+        block["outcome"] = "OUT"
+        block["hard"] = result.hard[0]
+        block["iterations"] = int(result.iterations[0])
+        block["halves"] = int(result.halves[0])
+        block["crc_ok"] = int(result.crc_ok[0])
+        block["all_zero"] = int(result.all_zero[0])
+
+
+def hex_words(bits):
+    words = []
+    for start in range(0, len(bits), 16):
+        chunk = bits[start:start + 16]
+        words.append("%04x" % sum(int(b) << j for j, b in enumerate(chunk)))
+    return "".join(words)
 
 
 def main():
     out_dir = sys.argv[1]
-    if not MODEL:
-        print("gen.py: dv/model/turbo.py lacks turbo_encode or maxlog_decode")
-        sys.exit(1)
-    blocks = []
-    high = 1.0
-    # decisions must equal the sent bits
-    blocks.append(make_block("k40_filler", 40, 1, 0, 8, high, 1))
-    blocks.append(make_block("k104", 104, 2, 1, 0, high, 2))
-    blocks.append(make_block("k528", 528, 3, 1, 0, high, 3))
-    blocks.append(make_block("k1008", 1008, 2, 0, 0, high, 4))
-    blocks.append(make_block("k2240", 2240, 1, 0, 16, high, 5))
-    blocks.append(make_block("k6144", 6144, 2, 1, 0, high, 6))
-    blocks.append(make_block("k6144_full", 6144, 2, 0, 0, high, 7, early_stop=0))
-    blocks.append(make_block("k40_zero", 40, 1, 0, 8, high, 8, zero=True))
-    blocks.append(make_block("k3136_cap2", 3136, 3, 2, 0, high, 9, early_stop=0, cap=2))
-    # against the float reference
-    for n in range(8):
-        blocks.append(make_block("k528_mid%d" % n, 528, 3, 2, 0, -4.6, 100 + n, early_stop=0))
-    for n in range(4):
-        blocks.append(make_block("k1504_mid%d" % n, 1504, 2, 1, 0, -4.8, 200 + n, early_stop=0))
-    # error paths, each followed by a clean block
-    blocks.append(make_block("parity_input", 528, 2, 0, 0, high, 10, event="parity_input"))
-    blocks.append(make_block("after_parity", 528, 2, 1, 0, high, 11))
-    blocks.append(make_block("parity_ext", 1008, 2, 0, 0, high, 12, early_stop=0, event="parity_ext"))
-    blocks.append(make_block("timeout", 1008, 2, 1, 0, high, 13, event="timeout", watchdog=500))
-    blocks.append(make_block("kill", 2240, 2, 0, 0, high, 14, early_stop=0, event="kill"))
-    blocks.append(make_block("after_kill", 104, 1, 0, 0, high, 15))
-    blocks.append(make_block("kill_load", 1008, 2, 0, 0, high, 16, event="kill_load"))
-    blocks.append(make_block("after_load", 528, 2, 1, 0, high, 17))
-    blocks.append(make_block("long", 3136, 2, 0, 0, high, 18, early_stop=0))
-    blocks.append(make_block("kill_wait", 528, 2, 1, 0, high, 19, event="kill_wait"))
-    blocks.append(make_block("after_wait", 40, 1, 0, 8, high, 20))
-    # a partial load that is thrown away, then the block again with other values, while the
-    # decoder works on the other buffer
-    blocks.append(make_block("before_restart", 3136, 2, 1, 0, high, 21, early_stop=0))
-    blocks.append(make_block("restart", 1008, 2, 0, 0, high, 22, event="restart"))
-    blocks.append(make_block("restart_beat", 528, 2, 1, 0, high, 23, event="restart"))
-    blocks.append(make_block("restart_zero", 40, 1, 0, 8, high, 24, zero=True, event="restart"))
-    # first pass: soft values of another codeword, restart beat, beat taken in the restart cycle
-    first_pass = {
-        "restart": (make_block("first", 1008, 2, 0, 0, high, 32), 126, 0),
-        "restart_beat": (make_block("first", 528, 2, 1, 0, high, 33), 66, 1),
-        "restart_zero": (make_block("first", 40, 1, 0, 8, high, 34), 5, 1),
-    }
-    for block in blocks:
-        block["mode"] = "mid" if "_mid" in block["name"] else "high"
-        block["reference"] = reference(block) if block["mode"] == "mid" else None
+    begin = time.time()
+    blocks = block_list()
+    mark_barriers(blocks)
+    expect(blocks)
 
     with open(os.path.join(out_dir, "tdec_blocks.txt"), "w") as f:
         f.write("%d\n" % len(blocks))
         for b in blocks:
-            f.write("%d %d %d %d %d %d %d %d %d %d\n" % (
-                b["k"], b["k_idx"], b["c"], b["cb"], b["filler"], b["early_stop"], b["cap"],
-                SCALE_EIGHTHS, b["watchdog"], EVENTS.index(b["event"])))
-            l0, l1, l2 = b["llr"]
+            restart_beat, with_beat = FIRST_PASS.get(b["name"], (0, 0))
+            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                b["k"], b["k_idx"], b["c"], b["cb"], b["filler"], b["early"], b["cap"],
+                b["scale"], b["watchdog"], EVENTS.index(b["event"]), b["f1"], b["f2"],
+                b["barrier"], b["full_rate"], b["kill_delay"], restart_beat, with_beat))
             for step in range(b["k"] + 4):
-                f.write("%d %d %d\n" % (l0[step] & 0x3F, l1[step] & 0x3F, l2[step] & 0x3F))
-    with open(os.path.join(out_dir, "tdec_first.txt"), "w") as f:
-        f.write("%d\n" % len(first_pass))
-        for index, b in enumerate(blocks):
-            if b["name"] not in first_pass:
-                continue
-            first, restart_beat, with_beat = first_pass[b["name"]]
-            f.write("%d %d %d\n" % (index, restart_beat, with_beat))
-            l0, l1, l2 = first["llr"]
-            assert any(first["llr"][d][:4 * restart_beat] != b["llr"][d][:4 * restart_beat] for d in range(3))
-            for step in range(4 * (restart_beat + 1)):
-                f.write("%d %d %d\n" % (l0[step] & 0x3F, l1[step] & 0x3F, l2[step] & 0x3F))
+                f.write("%d %d %d\n" % tuple(int(b["llr"][d][step]) & 0x3F for d in range(3)))
+            if b["name"] in FIRST_PASS:
+                first = make("first", b["k"], HIGH, 1000 + b["seed"], c=b["c"], cb=b["cb"],
+                             filler=b["filler"])
+                steps = 4 * (restart_beat + 1)
+                assert (first["llr"][:, :steps] != b["llr"][:, :steps]).any()
+                for step in range(steps):
+                    f.write("%d %d %d\n" % tuple(int(first["llr"][d][step]) & 0x3F
+                                                  for d in range(3)))
     with open(os.path.join(out_dir, "qpp.txt"), "w") as f:
-        for k, f1, f2 in tables.qpp_table():
+        for _, f1, f2 in tables.qpp_table():
             f.write("%d %d\n" % (f1, f2))
     with open(os.path.join(out_dir, "tdec_expect.json"), "w") as f:
-        json.dump([{key: b[key] for key in ("name", "k", "c", "cb", "filler", "mode", "zero",
-                                              "early_stop", "cap", "bits", "reference", "event")}
-                   for b in blocks], f)
-    print("gen.py: %d blocks, reference dv/model/turbo.py" % len(blocks))
+        json.dump([{
+            "name": b["name"], "k": b["k"], "p": b["p"], "c": b["c"], "cb": b["cb"],
+            "filler": b["filler"], "f1": b["f1"], "f2": b["f2"], "seed": b["seed"],
+            "kind": b["kind"], "es_n0_db": b["es_n0_db"], "early": b["early"], "cap": b["cap"],
+            "scale": b["scale"], "event": b["event"], "group": b["group"],
+            "outcome": b["outcome"], "hard": hex_words(b["hard"]) if "hard" in b else None,
+            "sent_errors": int((b["hard"] != b["bits"]).sum()) if "hard" in b else None,
+            "iterations": b.get("iterations"), "halves": b.get("halves"),
+            "crc_ok": b.get("crc_ok"), "all_zero": b.get("all_zero"),
+        } for b in blocks], f)
+    decoded = [b for b in blocks if b["outcome"] == "OUT"]
+    print("gen.py: %d blocks (%d decoded, %d passing the crc, iterations %s), %.0f s" % (
+        len(blocks), len(decoded), sum(b["crc_ok"] for b in decoded),
+        sorted(set(b["iterations"] for b in decoded)), time.time() - begin))
 
 
 if __name__ == "__main__":
