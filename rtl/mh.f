@@ -8,6 +8,7 @@
 -f rtl/rrec/rrec.f
 -f rtl/harq/harq.f
 -f rtl/crc/crc.f
+-f rtl/enc/enc.f
 -f rtl/tdec/tdec.f
 -f rtl/ctl/ctl.f
 -f rtl/bus/bus.f

@@ -3,19 +3,23 @@ export TMPDIR := /tmp
 SBY ?= sby
 VERILATOR ?= verilator
 BUILD := ../../build/formal
+# the eight-process package sits where mh_harq_table.sby names it, whatever BUILD is
+SMALL_PKG := ../../build/formal/mh_pkg_small.sv
+SLOTS4_PKG := ../../build/formal/mh_pkg_slots4.sv
 RTL := ../../rtl
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
-.PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 sim sim_bus sim_harq_table lint clean
+.PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc sim sim_bus sim_harq_table lint \
+  clean
 
-all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2
+all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
 	$(SBY) -f --prefix $(BUILD)/mh_bus mh_bus.sby
 
-harq_table: $(BUILD)/mh_pkg_small.sv
+harq_table: $(SMALL_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_harq_table mh_harq_table.sby
 
 ctl_fetch:
@@ -24,15 +28,24 @@ ctl_fetch:
 ctl_cpl:
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby prove progress cover
 
-# a two-entry completion ring; this check fails on the current writer
+# a two-entry completion ring, the smallest the specification allows
 ctl_cpl_ring2:
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby ring2
 
+ctl_enc: $(SLOTS4_PKG)
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_enc mh_ctl_enc.sby
+
 # table of eight processes for the runs from reset
-$(BUILD)/mh_pkg_small.sv: $(RTL)/common/mh_pkg.sv
-	@mkdir -p $(BUILD)
+$(SMALL_PKG): $(RTL)/common/mh_pkg.sv
+	@mkdir -p $(dir $(SMALL_PKG))
 	sed -e 's/N_PROCESSES = 2048;/N_PROCESSES = 8;/' -e 's/PROC_W = 11;/PROC_W = 3;/' $< > $@
 	@grep -q 'N_PROCESSES = 8;' $@ && grep -q 'PROC_W = 3;' $@
+
+# four job slots for the encoder hand-over
+$(SLOTS4_PKG): $(RTL)/common/mh_pkg.sv
+	@mkdir -p $(dir $(SLOTS4_PKG))
+	sed -e 's/N_JOB_SLOTS = 64;/N_JOB_SLOTS = 4;/' -e 's/SLOT_W = 6;/SLOT_W = 2;/' $< > $@
+	@grep -q 'N_JOB_SLOTS = 4;' $@ && grep -q 'SLOT_W = 2;' $@
 
 # concurrent forms of the properties under random stimulus
 sim: sim_bus sim_harq_table
@@ -69,6 +82,8 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
 	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_formal.sv +define+PROGRESS \
 	  --top-module mh_ctl_cpl_formal
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
+	  $(RTL)/ctl/mh_ctl_enc.sv mh_ctl_enc_formal.sv --top-module mh_ctl_enc_formal
 
 clean:
 	rm -rf $(BUILD)

@@ -32,6 +32,8 @@ module mh_ctl
     output logic                                 o_stat_job,
     output logic                                 o_stat_crc_fail,
     output logic                                 o_stat_killed,
+    output logic [         SLOT_W:0]             o_slots_used,
+    output logic [              2:0]             o_cpl_queued,
 
     // initialization of the process table and staging buffers
     input logic i_harq_init_done,
@@ -116,6 +118,13 @@ module mh_ctl
     input logic                      i_res_valid,
     input job_result_t               i_res,
 
+    // encoder
+    output logic      o_enc_job_valid,
+    input  logic      i_enc_job_ready,
+    output enc_job_t  o_enc_job,
+    input  logic      i_enc_done_valid,
+    input  enc_done_t i_enc_done,
+
     // kill path, busy slots of every unit ORed
     output logic                   o_kill_valid,
     output logic [     SLOT_W-1:0] o_kill_slot,
@@ -164,6 +173,11 @@ module mh_ctl
   logic         [         N-1:0]              cmpl_r;
   logic         [         N-1:0]              fetch_err_r;
   logic         [         N-1:0]              write_err_r;
+  logic         [         N-1:0]              enc_r;
+  logic         [         N-1:0]              enc_wait_r;
+  logic         [         N-1:0]              enc_in_err_r;
+  logic         [         N-1:0]              enc_out_err_r;
+  logic         [      SLOT_W:0]              slots_used_r;
   logic         [         N-1:0][  CAR_W-1:0] car_r;
   logic         [         N-1:0][   SF_W-1:0] sf_r;
   logic         [         N-1:0][READY_W-1:0] eid_r;
@@ -227,6 +241,15 @@ module mh_ctl
   logic         [         N-1:0]              slot_oldest;
   logic                                       slot_pick_valid;
   logic         [    SLOT_W-1:0]              slot_pick;
+
+  // encoder hand-over
+  logic         [         N-1:0]              enc_cand;
+  logic                                       enc_rec_read;
+  logic                                       enc_rec_grant;
+  logic         [    SLOT_W-1:0]              enc_rec_slot;
+  logic                                       enc_taken;
+  logic         [    SLOT_W-1:0]              enc_taken_slot;
+  logic         [         N-1:0]              enc_guard;
 
   // completion builder
   logic         [         N-1:0]              fin;
@@ -407,8 +430,9 @@ module mh_ctl
       logic match_sf_ev;
       logic match_bad_ev;
       match_sf_ev = sf_ev_valid_r && sf_ev_r.bad && (car_r[s] == sf_ev_r.carrier)
-          && (sf_r[s] == sf_ev_r.subframe) && !disp_r[s];
-      match_bad_ev = bad_ev_valid_r && (car_r[s] == bad_ev_car_r) && (sf_r[s] == bad_ev_sf_r);
+          && (sf_r[s] == sf_ev_r.subframe) && !disp_r[s] && !enc_r[s];
+      match_bad_ev = bad_ev_valid_r && (car_r[s] == bad_ev_car_r) && (sf_r[s] == bad_ev_sf_r)
+          && !enc_r[s];
       kill_set[s] = 1'b1;
       kill_set_reason[s] = KILL_LATE;
       if (abort_r[car_r[s]]) kill_set_reason[s] = KILL_ABORT;
@@ -423,9 +447,10 @@ module mh_ctl
     end
   end
 
-  // one kill per cycle; a slot is not killed while it is being handed to the front end
+  // one kill per cycle; a slot is not killed while it is being handed to the front end, nor
+  // finished while the encoder may not yet show it busy
   always_comb begin
-    lock = '0;
+    lock = enc_guard;
     if (dsp_state_r inside {D_READ, D_DATA, D_SEND}) lock[dsp_slot_r] = 1'b1;
   end
   assign kill_pick_valid = |(pend_r & ~lock);
@@ -463,7 +488,7 @@ module mh_ctl
     logic stale;
     past = i_time - sweep_deadline;
     late = (past != '0) && !past[TIME_W-1];
-    stale = !disp_r[sweep_slot_r] && sf_stale(
+    stale = !disp_r[sweep_slot_r] && !enc_r[sweep_slot_r] && sf_stale(
         newest_r[car_r[sweep_slot_r]], newest_valid_r[car_r[sweep_slot_r]], sf_r[sweep_slot_r]);
     sweep_hit = sweep_fresh_r && occ_r[sweep_slot_r] && (late || stale);
   end
@@ -476,7 +501,7 @@ module mh_ctl
       .i_we(admit_valid),
       .i_waddr(admit_slot),
       .i_wdata(admit_deadline),
-      .i_re(1'b1),
+      .i_re(occ_r[sweep_ptr_r]),
       .i_raddr(sweep_ptr_r),
       .o_rdata(sweep_deadline)
   );
@@ -581,6 +606,9 @@ module mh_ctl
       .i_has_estimate(est_r),
       .i_fetch_error(fetch_err_r),
       .i_write_error(write_err_r),
+      .i_encode(enc_r),
+      .i_input_error(enc_in_err_r),
+      .i_enc_output_error(enc_out_err_r),
       .o_rec_read(rec_read),
       .o_rec_slot(rec_slot),
       .i_rec_grant(rec_grant),
@@ -599,10 +627,15 @@ module mh_ctl
       .o_free_slot(bld_free_slot)
   );
 
-  // job records, read by dispatch before the completion builder
-  assign ram_re = (dsp_state_r == D_READ) || rec_read;
-  assign ram_raddr = (dsp_state_r == D_READ) ? dsp_slot_r : rec_slot;
-  assign rec_grant = (dsp_state_r != D_READ);
+  // job records, read by dispatch first, then the encoder hand-over, then the completion builder
+  always_comb begin
+    enc_rec_grant = (dsp_state_r != D_READ);
+    rec_grant = (dsp_state_r != D_READ) && !enc_rec_read;
+    ram_re = (dsp_state_r == D_READ) || enc_rec_read || rec_read;
+    if (dsp_state_r == D_READ) ram_raddr = dsp_slot_r;
+    else if (enc_rec_read) ram_raddr = enc_rec_slot;
+    else ram_raddr = rec_slot;
+  end
 
   mh_ram_1r1w #(
       .WIDTH($bits(job_rec_t)),
@@ -630,6 +663,10 @@ module mh_ctl
       cmpl_r <= '0;
       fetch_err_r <= '0;
       write_err_r <= '0;
+      enc_r <= '0;
+      enc_wait_r <= '0;
+      enc_in_err_r <= '0;
+      enc_out_err_r <= '0;
       car_r <= '0;
       sf_r <= '0;
       eid_r <= '0;
@@ -640,8 +677,8 @@ module mh_ctl
       if (sf_ev_valid_r) begin
         for (int s = 0; s < N; s++) begin
           if (ready_r[s] && (eid_r[s] == sf_entry)) ready_r[s] <= 1'b0;
-          if (occ_r[s] && !disp_r[s] && !sf_ev_r.bad && (car_r[s] == sf_ev_r.carrier)
-              && (sf_r[s] == sf_ev_r.subframe)) begin
+          if (occ_r[s] && !disp_r[s] && !enc_r[s] && !sf_ev_r.bad
+              && (car_r[s] == sf_ev_r.carrier) && (sf_r[s] == sf_ev_r.subframe)) begin
             ready_r[s] <= 1'b1;
             eid_r[s]   <= sf_entry;
           end
@@ -663,6 +700,12 @@ module mh_ctl
       if (dsp_state_r == D_EVENT) disp_r <= disp_r | slot_oldest;
 
       if (i_res_valid && occ_r[i_res.slot] && !cmpl_r[i_res.slot]) res_r[i_res.slot] <= 1'b1;
+      if (i_enc_done_valid && occ_r[i_enc_done.slot] && !cmpl_r[i_enc_done.slot]) begin
+        res_r[i_enc_done.slot] <= 1'b1;
+        enc_in_err_r[i_enc_done.slot] <= (i_enc_done.status == ST_INPUT_ERROR);
+        enc_out_err_r[i_enc_done.slot] <= (i_enc_done.status == ST_OUTPUT_ERROR);
+      end
+      if (enc_taken) enc_wait_r[enc_taken_slot] <= 1'b0;
       if (i_est_valid) est_r[i_est.slot] <= 1'b1;
       if (i_flags_valid) begin
         if (i_flags.fetch_error) fetch_err_r[i_flags.slot] <= 1'b1;
@@ -680,10 +723,10 @@ module mh_ctl
         occ_r[admit_slot] <= 1'b1;
         car_r[admit_slot] <= admit_rec.job.carrier;
         sf_r[admit_slot] <= admit_rec.job.subframe;
-        ready_r[admit_slot] <= adm_ready && !adm_bad;
+        ready_r[admit_slot] <= !admit_rec.encode && adm_ready && !adm_bad;
         eid_r[admit_slot] <= adm_eid;
         disp_r[admit_slot] <= 1'b0;
-        pend_r[admit_slot] <= adm_bad || adm_stale;
+        pend_r[admit_slot] <= !admit_rec.encode && (adm_bad || adm_stale);
         reason_r[admit_slot] <= adm_bad ? KILL_FRONT_END : KILL_LATE;
         killed_r[admit_slot] <= 1'b0;
         res_r[admit_slot] <= 1'b0;
@@ -691,6 +734,10 @@ module mh_ctl
         cmpl_r[admit_slot] <= 1'b0;
         fetch_err_r[admit_slot] <= 1'b0;
         write_err_r[admit_slot] <= 1'b0;
+        enc_r[admit_slot] <= admit_rec.encode;
+        enc_wait_r[admit_slot] <= admit_rec.encode;
+        enc_in_err_r[admit_slot] <= 1'b0;
+        enc_out_err_r[admit_slot] <= 1'b0;
         older_r[admit_slot] <= occ_r;
         for (int j = 0; j < N; j++) older_r[j][admit_slot] <= 1'b0;
       end
@@ -782,16 +829,47 @@ module mh_ctl
       o_stat_job <= written;
       o_stat_crc_fail <= written && (written_status == ST_CRC_FAIL);
       o_stat_killed <= written && (written_status inside {ST_FRONT_END_ERROR, ST_LATE,
-          ST_DECODER_TIMEOUT, ST_PARITY_ERROR, ST_OUTPUT_ERROR, ST_ABORTED});
+          ST_DECODER_TIMEOUT, ST_PARITY_ERROR, ST_OUTPUT_ERROR, ST_ABORTED, ST_INPUT_ERROR});
     end
   end
 
   assign o_init_done = init_r;
   assign o_idle = !(|occ_r);
 
+  // queue levels
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slots_used_r <= '0;
+    else slots_used_r <= slots_used_r + (SLOT_W + 1)'(admit_valid) - (SLOT_W + 1)'(bld_free);
+  end
+
+  assign o_slots_used = slots_used_r;
+  assign o_cpl_queued = cq_count;
+
+  // encode jobs go to the encoder in admission order, beside the front-end dispatch
+  assign enc_cand = occ_r & enc_wait_r & ~pend_r & ~killed_r & ~cmpl_r;
+
+  mh_ctl_enc u_enc (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_waiting(enc_cand),
+      .i_older(older_r),
+      .i_kill_valid(kill_pick_valid),
+      .i_kill_slot(kill_pick),
+      .o_rec_read(enc_rec_read),
+      .o_rec_slot(enc_rec_slot),
+      .i_rec_grant(enc_rec_grant),
+      .i_rec(ram_rec),
+      .o_job_valid(o_enc_job_valid),
+      .i_job_ready(i_enc_job_ready),
+      .o_job(o_enc_job),
+      .o_taken(enc_taken),
+      .o_taken_slot(enc_taken_slot),
+      .o_guard(enc_guard)
+  );
+
   // every read and write of this requester uses its own single id
   logic unused_bus;
-  assign unused_bus = ^{i_r_last, i_r_id, i_b_id, cq_count};
+  assign unused_bus = ^{i_r_last, i_r_id, i_b_id};
 
 `ifndef SYNTHESIS
   a_fe_hold :
@@ -825,8 +903,22 @@ module mh_ctl
       (dsp_state_r == D_EVENT) && slot_pick_valid |-> $onehot(
       slot_oldest
   ));
+  a_slots_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slots_used_r) == $countones(occ_r));
+  a_encode_not_dispatched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fe_job_valid |-> !enc_r[dsp_slot_r]);
+  a_encode_done_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enc_done_valid |-> occ_r[i_enc_done.slot] && enc_r[i_enc_done.slot] && !enc_wait_r[i_enc_done.slot]);
+  a_encode_done_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enc_done_valid |-> i_enc_done.status inside {ST_OK, ST_INPUT_ERROR, ST_OUTPUT_ERROR});
   a_no_kill_in_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_pick_valid |-> !lock[kill_pick]);
+  if (!ENABLE_ENC) begin : g_no_encoder
+    a_no_encode_job :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_enc_job_valid && !i_enc_done_valid);
+  end
 `endif
 
 endmodule

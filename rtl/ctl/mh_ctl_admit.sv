@@ -83,10 +83,13 @@ module mh_ctl_admit
   logic        [  SLOT_W-1:0] slot_r;
   harq_mode_e                 mode_r;
   logic                       no_stored_data_r;
+  logic                       encode;
 
-  assign desc = entry_r.desc;
+  assign desc   = entry_r.desc;
 
-  // field checks of the descriptor
+  // field checks of the descriptor; an encode job has no allocation, reference signal or process
+  assign encode = (desc.opcode == OP_ENCODE);
+
   always_comb begin
     logic op_ok;
     logic mod_ok;
@@ -94,13 +97,14 @@ module mh_ctl_admit
     logic zc_ok;
     logic tb_ok;
     logic addr_ok;
-    op_ok = (desc.opcode == OP_DECODE);
+    op_ok = (desc.opcode == OP_DECODE) || (ENABLE_ENC && encode);
     mod_ok = ENABLE_256QAM || (desc.modulation != MOD_256QAM);
-    rb_ok = legal_num_rb(desc.num_rb) && (8'(desc.rb_start) + 8'(desc.num_rb) <= 8'(N_RB));
-    zc_ok = (desc.zc_root != '0) && (desc.zc_root < n_zc_of(desc.num_rb)) &&
-        (desc.n_cs <= NCS_W'(N_CS_MAX));
+    rb_ok = legal_num_rb(desc.num_rb) &&
+        (encode || (8'(desc.rb_start) + 8'(desc.num_rb) <= 8'(N_RB)));
+    zc_ok = encode || ((desc.zc_root != '0) && (desc.zc_root < n_zc_of(desc.num_rb)) &&
+                       (desc.n_cs <= NCS_W'(N_CS_MAX)));
     tb_ok = (desc.tb_size >= TB_W'(TB_MIN)) && (desc.tb_size[2:0] == 3'd0);
-    addr_ok = (desc.out_addr_lo[4:0] == 5'd0);
+    addr_ok = (desc.out_addr_lo[4:0] == 5'd0) && (!encode || (desc.in_addr_lo[4:0] == 5'd0));
     fields_ok = op_ok && mod_ok && i_car_enable[desc.carrier] && rb_ok && zc_ok && tb_ok && addr_ok;
   end
 
@@ -178,11 +182,14 @@ module mh_ctl_admit
         end
         S_GEOM_CHECK: begin
           if (seg_legal_r && (seg_r.c != '0) && (seg_r.c <= C_W'(C_MAX)) && e_ok_r
-              && (24'(area_r) <= i_harq_stride) && (window_r <= WINDOW_W'(i_harq_size))) begin
+              && (encode || ((24'(area_r) <= i_harq_stride)
+              && (window_r <= WINDOW_W'(i_harq_size))))) begin
             // the credit taken at fetch guarantees a free slot, and only this unit allocates
             if (i_free_valid) begin
-              state_r <= S_ACQ;
-              slot_r  <= i_free_slot;
+              state_r <= encode ? S_ADMIT : S_ACQ;
+              slot_r <= i_free_slot;
+              mode_r <= HM_NEW;
+              no_stored_data_r <= 1'b0;
             end
           end else begin
             reject_status_r <= ST_ILLEGAL;
@@ -252,6 +259,8 @@ module mh_ctl_admit
     o_admit_rec.job.out_addr = {desc.out_addr_hi, desc.out_addr_lo};
     o_admit_rec.desc_index = DESC_INDEX_W'(entry_r.index);
     o_admit_rec.no_stored_data = no_stored_data_r;
+    o_admit_rec.encode = encode;
+    o_admit_rec.in_addr = {desc.in_addr_hi, desc.in_addr_lo};
   end
 
   // rejection completes at once; a failed read carries no usable fields
@@ -268,13 +277,10 @@ module mh_ctl_admit
   assign o_credit_return = (state_r == S_REJECT) && i_rej_ready;
   assign o_desc_error = (state_r == S_IDLE) && i_desc_valid && i_desc.error;
 
-  // encode descriptors have no unit port yet and are rejected by the opcode check; reserved
-  // fields and the encode input address are not used
   logic unused_fields;
-  assign unused_fields = ^{ENABLE_ENC, entry_r.error, desc.reserved0, desc.reserved1a,
-                           desc.reserved1b, desc.reserved2, desc.reserved2a, desc.reserved2b,
-                           desc.reserved3, desc.reserved6, desc.in_addr_hi, desc.in_addr_lo,
-                           desc.tag};
+  assign unused_fields = ^{entry_r.error, desc.reserved0, desc.reserved1a, desc.reserved1b,
+                           desc.reserved2, desc.reserved2a, desc.reserved2b, desc.reserved3,
+                           desc.reserved6, desc.tag};
 
 `ifndef SYNTHESIS
   a_seg_hold :
@@ -295,9 +301,15 @@ module mh_ctl_admit
   a_acq_rsp_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_acq_rsp_valid |-> (state_r == S_ACQ_WAIT) && (i_acq_rsp.slot == slot_r));
+  a_encode_no_acquire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_valid |-> !encode);
   a_seg_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_seg_rsp_valid |-> state_r == S_SEG_WAIT);
+  if (!ENABLE_ENC) begin : g_no_encoder
+    a_no_encode_admitted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_admit_valid |-> !o_admit_rec.encode);
+  end
 `endif
 
 endmodule

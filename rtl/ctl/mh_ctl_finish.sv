@@ -15,6 +15,9 @@ module mh_ctl_finish
     input  logic         [N_JOB_SLOTS-1:0] i_has_estimate,
     input  logic         [N_JOB_SLOTS-1:0] i_fetch_error,
     input  logic         [N_JOB_SLOTS-1:0] i_write_error,
+    input  logic         [N_JOB_SLOTS-1:0] i_encode,
+    input  logic         [N_JOB_SLOTS-1:0] i_input_error,
+    input  logic         [N_JOB_SLOTS-1:0] i_enc_output_error,
 
     // job record read, shared with dispatch
     output logic                  o_rec_read,
@@ -60,6 +63,8 @@ module mh_ctl_finish
   logic                      has_est_r;
   logic                      fetch_err_r;
   logic                      write_err_r;
+  logic                      input_err_r;
+  logic                      enc_out_err_r;
   res_rec_t                  res_wdata;
   res_rec_t                  ram_res;
   est_rec_t                  est_wdata;
@@ -80,6 +85,8 @@ module mh_ctl_finish
       has_est_r <= 1'b0;
       fetch_err_r <= 1'b0;
       write_err_r <= 1'b0;
+      input_err_r <= 1'b0;
+      enc_out_err_r <= 1'b0;
     end else begin
       case (state_r)
         B_IDLE: begin
@@ -96,9 +103,11 @@ module mh_ctl_finish
           has_est_r <= i_has_estimate[slot_r];
           fetch_err_r <= i_fetch_error[slot_r];
           write_err_r <= i_write_error[slot_r];
+          input_err_r <= i_input_error[slot_r];
+          enc_out_err_r <= i_enc_output_error[slot_r];
           state_r <= B_REL;
         end
-        B_REL:   if (i_rel_ready) state_r <= B_CPL;
+        B_REL:   if (rec_r.encode || i_rel_ready) state_r <= B_CPL;
         B_CPL:   if (i_cpl_ready) state_r <= B_IDLE;
         default: state_r <= B_IDLE;
       endcase
@@ -135,7 +144,7 @@ module mh_ctl_finish
       .i_we(i_res_valid),
       .i_waddr(i_res.slot),
       .i_wdata(res_wdata),
-      .i_re(read),
+      .i_re(read && i_has_result[slot_r] && !i_encode[slot_r]),
       .i_raddr(slot_r),
       .o_rdata(ram_res)
   );
@@ -148,13 +157,14 @@ module mh_ctl_finish
       .i_we(i_est_valid),
       .i_waddr(i_est.slot),
       .i_wdata(est_wdata),
-      .i_re(read),
+      .i_re(read && i_has_estimate[slot_r]),
       .i_raddr(slot_r),
       .o_rdata(ram_est)
   );
 
-  // release first, so a job posted after the completion finds its process free
-  assign o_rel_valid = (state_r == B_REL);
+  // release first, so a job posted after the completion finds its process free; an encode job
+  // holds no process
+  assign o_rel_valid = (state_r == B_REL) && !rec_r.encode;
   always_comb begin
     o_rel.slot = slot_r;
     o_rel.harq_proc = rec_r.job.harq_proc;
@@ -187,11 +197,25 @@ module mh_ctl_finish
       else if (!res_r.tb_crc_ok || res_r.all_zero) o_cpl.status = ST_CRC_FAIL;
       else o_cpl.status = ST_OK;
     end
+    if (rec_r.encode) begin
+      o_cpl.flags = '0;
+      o_cpl.cb_crc_ok = '0;
+      o_cpl.max_iterations = '0;
+      o_cpl.noise_var = '0;
+      o_cpl.timing_offset = '0;
+      if (killed_r) o_cpl.status = status_of_kill(reason_r);
+      else if (input_err_r) o_cpl.status = ST_INPUT_ERROR;
+      else if (enc_out_err_r) o_cpl.status = ST_OUTPUT_ERROR;
+      else o_cpl.status = ST_OK;
+    end
   end
   assign o_cpl_valid = (state_r == B_CPL);
 
   assign o_free = (state_r == B_CPL) && i_cpl_ready;
   assign o_free_slot = slot_r;
+
+  logic unused_rec;
+  assign unused_rec = ^rec_r.in_addr;
 
 `ifndef SYNTHESIS
   a_rel_hold :

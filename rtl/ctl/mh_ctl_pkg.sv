@@ -32,11 +32,13 @@ package mh_ctl_pkg;
     logic error;
   } desc_entry_t;
 
-  // job record kept per slot
+  // job record kept per slot; in_addr is used by encode jobs only
   typedef struct packed {
     job_t job;
     logic [DESC_INDEX_W-1:0] desc_index;
     logic no_stored_data;
+    logic encode;
+    logic [AXI_ADDR_W-1:0] in_addr;
   } job_rec_t;
 
   // per-slot outcome, written by mh_crc

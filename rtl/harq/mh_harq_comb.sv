@@ -102,6 +102,7 @@ module mh_harq_comb
   logic [8:0] blk_beats_r;
   logic blk_abort;
   logic stg_fire;
+  logic stg_same;
   logic [STEPS_PER_BEAT-1:0][2:0][LLR_W-1:0] combined;
 
   logic [STEPS_PER_BEAT-1:0][2:0][STAGE_W-1:0] stg_sums;
@@ -195,7 +196,7 @@ module mh_harq_comb
 
   // a fetch error at the head of the pass drops what the pass produced and runs it again
   // from the staging slot with stored values of zero
-  assign rerun = bk_r == BK_RUN && retx_r && i_stg_valid &&
+  assign rerun = bk_r == BK_RUN && retx_r && i_stg_valid && stg_same &&
       i_step_count >= 6'(STEPS_PER_BEAT) && |i_step_error && !blk_abort;
   assign drop = blk_abort || rerun;
   assign o_stg_rerun = rerun;
@@ -228,7 +229,12 @@ module mh_harq_comb
     end
   end
 
-  assign o_stg_ready = (bk_r == BK_DROP && i_stg_hdr == hdr_r) || (bk_r == BK_RUN && (!o_dec_valid || i_dec_ready) &&
+  // the staging drain withdraws a block on its own parity error ahead of the job's kill, so a
+  // block with another header waits until that kill has ended the pass
+  assign stg_same = i_stg_hdr == hdr_r;
+
+  assign o_stg_ready = (bk_r == BK_DROP && stg_same) || (bk_r == BK_RUN && stg_same &&
+      (!o_dec_valid || i_dec_ready) &&
       (!retx_r || i_step_count >= 6'(STEPS_PER_BEAT)) &&
       (!write_back_r || (pk_count_r <= (PK_W + 1)'(PK_DEPTH - STEPS_PER_BEAT) &&
                          wb_count_r <= (WB_W + 1)'(WB_DEPTH - 2) &&
@@ -450,14 +456,18 @@ module mh_harq_comb
   end
 
 `ifndef SYNTHESIS
+  // a block is held or withdrawn whole; a withdrawn one never continues
   a_stg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_stg_valid && !o_stg_ready && !(i_kill_valid && i_kill_slot == i_stg_hdr.slot) && !rerun |=>
-      i_stg_valid && $stable(
-      i_stg
-  ) && $stable(
+      !i_stg_valid || (i_stg_hdr != $past(
       i_stg_hdr
+  )) || $stable(
+      i_stg
   ));
+  a_withdrawn_block_ended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bk_r == BK_RUN && i_stg_valid && !stg_same |-> !stg_fire);
   a_dec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_dec_valid && !i_dec_ready && !(i_kill_valid && i_kill_slot == o_dec_hdr.slot) && !rerun |=>

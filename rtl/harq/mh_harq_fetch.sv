@@ -52,7 +52,7 @@ module mh_harq_fetch
   logic [RET_W-1:0] ret_wr_r;
   logic [RET_W-1:0] ret_rd_r;
   logic [RET_W:0] ret_count_r;
-  logic [AXI_DATA_W:0] ret_rdata;
+  logic [AXI_DATA_W-1:0] ret_rdata;
   logic r_fire;
   logic ret_read;
   logic ret_read_q_r;
@@ -100,19 +100,23 @@ module mh_harq_fetch
     else if (ar_fire) ar_addr_r <= ar_addr_r + AXI_ADDR_W'(BURST * AXI_STRB_W);
   end
 
-  // space is reserved before each request, so r is never stalled
+  // space is reserved before each request, so r is never stalled; bits 255:252 of a stored beat
+  // hold no soft value, so bit 255 carries the error response and the memory stays 256 wide
   mh_ram_1r1w #(
-      .WIDTH(AXI_DATA_W + 1),
+      .WIDTH(AXI_DATA_W),
       .DEPTH(RET_DEPTH)
   ) u_return (
       .i_clk  (i_clk),
       .i_we   (r_fire),
       .i_waddr(ret_wr_r),
-      .i_wdata({i_r_resp != 2'b00, i_r_data}),
+      .i_wdata({i_r_resp != 2'b00, i_r_data[AXI_DATA_W-2:0]}),
       .i_re   (ret_read),
       .i_raddr(ret_rd_r),
       .o_rdata(ret_rdata)
   );
+
+  logic unused_pad;
+  assign unused_pad = i_r_data[AXI_DATA_W-1];
 
   assign ret_read = ret_count_r != '0 && !ret_read_q_r &&
       (discard_r || step_count_r <= (SPTR_W + 1)'(STEP_DEPTH - 2 * HARQ_STEPS_PER_BEAT));
@@ -140,7 +144,7 @@ module mh_harq_fetch
   always_ff @(posedge i_clk) begin
     if (step_push) begin
       for (int j = 0; j < HARQ_STEPS_PER_BEAT; j++) begin
-        steps_r[step_wr_r+SPTR_W'(j)] <= {ret_rdata[AXI_DATA_W], ret_rdata[18*j+:18]};
+        steps_r[step_wr_r+SPTR_W'(j)] <= {ret_rdata[AXI_DATA_W-1], ret_rdata[18*j+:18]};
       end
     end
   end

@@ -35,6 +35,12 @@ module mh_regs
     input  logic              i_idle,
     output logic [TIME_W-1:0] o_time,
 
+    // queue levels
+    input logic [SLOT_W:0] i_slots_used,
+    input logic [     1:0] i_stage_used,
+    input logic [     1:0] i_inbuf_used,
+    input logic [     2:0] i_cpl_queued,
+
     // interrupt
     input  logic [N_IRQ-1:0] i_irq_cause,
     output logic             o_irq,
@@ -82,6 +88,8 @@ module mh_regs
     // tables
     input  logic [K_IDX_W-1:0]               i_qpp_idx,
     output qpp_t                             o_qpp,
+    input  logic [K_IDX_W-1:0]               i_enc_qpp_idx,
+    output qpp_t                             o_enc_qpp,
     output logic [ N_COLS-1:0][   COL_W-1:0] o_colperm,
     output logic [   N_RV-1:0][RV_COL_W-1:0] o_rv_col,
     output logic [N_SEEDS-1:0][  SEED_W-1:0] o_seed,
@@ -491,6 +499,12 @@ module mh_regs
       A_IRQ_STATUS: rd_word[N_IRQ-1:0] = irq_status_r;
       A_IRQ_ENABLE: rd_word[N_IRQ-1:0] = irq_enable_r;
       A_TIME: rd_word = time_r;
+      A_QUEUE_LEVEL: begin
+        rd_word[SLOT_W:0] = i_slots_used;
+        rd_word[9:8] = i_stage_used;
+        rd_word[13:12] = i_inbuf_used;
+        rd_word[18:16] = i_cpl_queued;
+      end
       A_DESC_BASE_LO: rd_word[31:5] = desc_base_lo_r;
       A_DESC_BASE_HI: rd_word[7:0] = desc_base_hi_r;
       A_DESC_SIZE: rd_word[RING_SIZE_W-1:0] = desc_size_r;
@@ -606,12 +620,17 @@ module mh_regs
     end
   end
 
-  // qpp lookup for the decoder, an index past the table reads zero
+  // qpp lookups for the decoder and the encoder, an index past the table reads zero
   always_comb begin
     o_qpp = '0;
     if (i_qpp_idx < K_IDX_W'(N_K_SIZES)) begin
       o_qpp.f1 = qpp_f1_r[i_qpp_idx];
       o_qpp.f2 = qpp_f2_r[i_qpp_idx];
+    end
+    o_enc_qpp = '0;
+    if (ENABLE_ENC && (i_enc_qpp_idx < K_IDX_W'(N_K_SIZES))) begin
+      o_enc_qpp.f1 = qpp_f1_r[i_enc_qpp_idx];
+      o_enc_qpp.f2 = qpp_f2_r[i_enc_qpp_idx];
     end
   end
 

@@ -27,6 +27,7 @@ package mh_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] A_IRQ_STATUS = 16'h0010;
   localparam logic [AXIL_ADDR_W-1:0] A_IRQ_ENABLE = 16'h0014;
   localparam logic [AXIL_ADDR_W-1:0] A_TIME = 16'h0018;
+  localparam logic [AXIL_ADDR_W-1:0] A_QUEUE_LEVEL = 16'h001C;
   localparam logic [AXIL_ADDR_W-1:0] A_DESC_BASE_LO = 16'h0020;
   localparam logic [AXIL_ADDR_W-1:0] A_DESC_BASE_HI = 16'h0024;
   localparam logic [AXIL_ADDR_W-1:0] A_DESC_SIZE = 16'h0028;

@@ -206,6 +206,17 @@ module mh_bdm
   job_result_t res;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
+  logic enc_job_valid;
+  logic enc_job_ready;
+  enc_job_t enc_job;
+  logic enc_done_valid;
+  enc_done_t enc_done;
+  logic [K_IDX_W-1:0] enc_qpp_idx;
+  qpp_t enc_qpp;
+  logic [SLOT_W:0] slots_used;
+  logic [2:0] cpl_queued;
+  logic [1:0] stage_used;
+  logic [1:0] inbuf_used;
 
   // busy bitmaps
   logic [N_JOB_SLOTS-1:0] busy_chest;
@@ -216,10 +227,11 @@ module mh_bdm
   logic [N_JOB_SLOTS-1:0] busy_harq;
   logic [N_JOB_SLOTS-1:0] busy_tdec;
   logic [N_JOB_SLOTS-1:0] busy_crc;
+  logic [N_JOB_SLOTS-1:0] busy_enc;
   logic [N_JOB_SLOTS-1:0] busy;
 
   assign busy = busy_chest | busy_eq | busy_idft | busy_demap | busy_rrec | busy_harq | busy_tdec
-      | busy_crc;
+      | busy_crc | busy_enc;
 
   // bus requester ports
   logic [N_REQ-1:0] ar_valid;
@@ -266,7 +278,10 @@ module mh_bdm
   assign parity_done = rrec_parity_inject || injected_input || injected_ext
       || (inject_pulse && (parity_mem == 2'd3));
 
-  mh_regs u_regs (
+  mh_regs #(
+      .ENABLE_256QAM(ENABLE_256QAM),
+      .ENABLE_ENC(ENABLE_ENC)
+  ) u_regs (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_axil_awaddr(i_axil_awaddr),
@@ -292,6 +307,10 @@ module mh_bdm
       .i_cpl_halted(cpl_halted),
       .i_idle(idle),
       .o_time(time_now),
+      .i_slots_used(slots_used),
+      .i_stage_used(stage_used),
+      .i_inbuf_used(inbuf_used),
+      .i_cpl_queued(cpl_queued),
       .i_irq_cause(irq_cause),
       .o_irq(o_irq),
       .o_desc_base(desc_base),
@@ -326,6 +345,8 @@ module mh_bdm
       .i_stat_cb(stat_cb),
       .i_qpp_idx(qpp_idx),
       .o_qpp(qpp),
+      .i_enc_qpp_idx(enc_qpp_idx),
+      .o_enc_qpp(enc_qpp),
       .o_colperm(colperm),
       .o_rv_col(rv_col),
       .o_seed(seed),
@@ -362,6 +383,8 @@ module mh_bdm
       .o_stat_job(stat_job),
       .o_stat_crc_fail(stat_crc_fail),
       .o_stat_killed(stat_killed),
+      .o_slots_used(slots_used),
+      .o_cpl_queued(cpl_queued),
       .i_harq_init_done(harq_init_done),
       .i_rrec_init_done(rrec_init_done),
       .o_ar_valid(ar_valid[REQ_CTL]),
@@ -429,6 +452,11 @@ module mh_bdm
       .i_err_reason(err_reason),
       .i_res_valid(res_valid),
       .i_res(res),
+      .o_enc_job_valid(enc_job_valid),
+      .i_enc_job_ready(enc_job_ready),
+      .o_enc_job(enc_job),
+      .i_enc_done_valid(enc_done_valid),
+      .i_enc_done(enc_done),
       .o_kill_valid(kill_valid),
       .o_kill_slot(kill_slot),
       .i_busy(busy)
@@ -563,6 +591,7 @@ module mh_bdm
       .i_kill_valid(kill_valid),
       .i_kill_slot(kill_slot),
       .o_busy(busy_rrec),
+      .o_stage_used(stage_used),
       // bank-conflict pulse, used by the unit testbench only
       /* verilator lint_off PINCONNECTEMPTY */
       .o_conflict()
@@ -640,7 +669,7 @@ module mh_bdm
   );
 
   mh_tdec #(
-      .N_ENGINES(1)
+      .N_ENGINES(16)
   ) u_tdec (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -668,7 +697,8 @@ module mh_bdm
       .o_injected_ext(injected_ext),
       .i_kill_valid(kill_valid),
       .i_kill_slot(kill_slot),
-      .o_busy(busy_tdec)
+      .o_busy(busy_tdec),
+      .o_inbuf_used(inbuf_used)
   );
 
   mh_crc u_crc (
@@ -700,23 +730,76 @@ module mh_bdm
       .o_busy(busy_crc)
   );
 
-  // mh_crc only writes, and the encoder port stays idle until the encoder is built
+  // mh_crc only writes
   assign ar_valid[REQ_CRC] = 1'b0;
   assign ar_addr[REQ_CRC] = '0;
   assign ar_len[REQ_CRC] = '0;
   assign ar_id[REQ_CRC] = '0;
-  assign ar_valid[REQ_ENC] = 1'b0;
-  assign ar_addr[REQ_ENC] = '0;
-  assign ar_len[REQ_ENC] = '0;
-  assign ar_id[REQ_ENC] = '0;
-  assign aw_valid[REQ_ENC] = 1'b0;
-  assign aw_addr[REQ_ENC] = '0;
-  assign aw_len[REQ_ENC] = '0;
-  assign aw_id[REQ_ENC] = '0;
-  assign w_valid[REQ_ENC] = 1'b0;
-  assign w_data[REQ_ENC] = '0;
-  assign w_strb[REQ_ENC] = '0;
-  assign w_last[REQ_ENC] = 1'b0;
+
+  if (ENABLE_ENC) begin : g_enc
+    mh_enc u_enc (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_job_valid(enc_job_valid),
+        .o_job_ready(enc_job_ready),
+        .i_job(enc_job),
+        .o_done_valid(enc_done_valid),
+        .o_done(enc_done),
+        .i_kill_valid(kill_valid),
+        .i_kill_slot(kill_slot),
+        .o_busy(busy_enc),
+        .o_qpp_idx(enc_qpp_idx),
+        .i_qpp(enc_qpp),
+        .i_colperm(colperm),
+        .i_rv_col(rv_col),
+        .i_mats_a(crc_mats_a),
+        .i_mats_b(crc_mats_b),
+        .o_ar_valid(ar_valid[REQ_ENC]),
+        .i_ar_ready(ar_ready[REQ_ENC]),
+        .o_ar_addr(ar_addr[REQ_ENC]),
+        .o_ar_len(ar_len[REQ_ENC]),
+        .o_ar_id(ar_id[REQ_ENC]),
+        .i_r_valid(r_valid[REQ_ENC]),
+        .i_r_data(r_data),
+        .i_r_resp(r_resp),
+        .i_r_last(r_last),
+        .i_r_id(r_id),
+        .o_aw_valid(aw_valid[REQ_ENC]),
+        .i_aw_ready(aw_ready[REQ_ENC]),
+        .o_aw_addr(aw_addr[REQ_ENC]),
+        .o_aw_len(aw_len[REQ_ENC]),
+        .o_aw_id(aw_id[REQ_ENC]),
+        .o_w_valid(w_valid[REQ_ENC]),
+        .i_w_ready(w_ready[REQ_ENC]),
+        .o_w_data(w_data[REQ_ENC]),
+        .o_w_strb(w_strb[REQ_ENC]),
+        .o_w_last(w_last[REQ_ENC]),
+        .i_b_valid(b_valid[REQ_ENC]),
+        .i_b_resp(b_resp),
+        .i_b_id(b_id)
+    );
+  end else begin : g_no_enc
+    // the encoder's requester port stays idle and its job port is never offered a job
+    assign enc_job_ready = 1'b0;
+    assign enc_done_valid = 1'b0;
+    assign enc_done = '0;
+    assign busy_enc = '0;
+    assign enc_qpp_idx = '0;
+    logic unused_enc;
+    assign unused_enc = ^{enc_job_valid, enc_job, enc_qpp};
+    assign ar_valid[REQ_ENC] = 1'b0;
+    assign ar_addr[REQ_ENC] = '0;
+    assign ar_len[REQ_ENC] = '0;
+    assign ar_id[REQ_ENC] = '0;
+    assign aw_valid[REQ_ENC] = 1'b0;
+    assign aw_addr[REQ_ENC] = '0;
+    assign aw_len[REQ_ENC] = '0;
+    assign aw_id[REQ_ENC] = '0;
+    assign w_valid[REQ_ENC] = 1'b0;
+    assign w_data[REQ_ENC] = '0;
+    assign w_strb[REQ_ENC] = '0;
+    assign w_last[REQ_ENC] = 1'b0;
+  end
 
   mh_bus #(
       .N_REQ(N_REQ)

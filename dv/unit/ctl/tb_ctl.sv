@@ -44,6 +44,8 @@ module tb_ctl;
   logic stat_job;
   logic stat_crc_fail;
   logic stat_killed;
+  logic [6:0] slots_used;
+  logic [2:0] cpl_queued;
 
   // bus
   logic ar_valid;
@@ -116,6 +118,12 @@ module tb_ctl;
   logic kill_valid;
   logic [5:0] kill_slot;
   logic [63:0] busy;
+  logic enc_job_valid;
+  logic enc_job_ready;
+  enc_job_t enc_job;
+  logic enc_done_valid;
+  enc_done_t enc_done;
+  logic [63:0] enc_busy;
 
   mh_ctl dut (
       .i_clk(i_clk),
@@ -143,6 +151,8 @@ module tb_ctl;
       .o_stat_job(stat_job),
       .o_stat_crc_fail(stat_crc_fail),
       .o_stat_killed(stat_killed),
+      .o_slots_used(slots_used),
+      .o_cpl_queued(cpl_queued),
       .i_harq_init_done(1'b1),
       .i_rrec_init_done(1'b1),
       .o_ar_valid(ar_valid),
@@ -210,9 +220,14 @@ module tb_ctl;
       .i_err_reason(err_reason),
       .i_res_valid(res_valid),
       .i_res(res),
+      .o_enc_job_valid(enc_job_valid),
+      .i_enc_job_ready(enc_job_ready),
+      .o_enc_job(enc_job),
+      .i_enc_done_valid(enc_done_valid),
+      .i_enc_done(enc_done),
       .o_kill_valid(kill_valid),
       .o_kill_slot(kill_slot),
-      .i_busy(busy)
+      .i_busy(busy | enc_busy)
   );
 
   int errors = 0;
@@ -663,6 +678,118 @@ module tb_ctl;
   end
 
   // ---------------------------------------------------------------------------------------------
+  // encoder stand-in: holds up to two jobs for enc_cycles each, then reports the status chosen
+  // for the job; a killed job drops its busy bit three cycles after the kill and reports nothing
+
+  localparam logic [39:0] ENC_OUT_BASE = 40'h50_0000_0000;
+  localparam logic [39:0] ENC_IN_BASE = 40'h60_0000_0000;
+
+  logic enc_ready_en = 1'b1;
+  int enc_cycles = 200;
+  int enc_order[$];
+  status_e enc_status_by_proc[int];
+  int enc_left[64];
+  logic enc_inside[64];
+  int enc_drain[64];
+  int enc_proc[64];
+  int enc_kill_cycle[64];
+  int enc_takes = 0;
+  int enc_withdrawn = 0;
+  logic enc_offer_r = 1'b0;
+  logic [5:0] enc_offer_slot_r;
+  enc_job_t enc_offer_r_job;
+
+  function automatic int enc_count();
+    int n;
+    n = 0;
+    for (int s = 0; s < 64; s++) if (enc_inside[s]) n++;
+    return n;
+  endfunction
+
+  assign enc_job_ready = enc_ready_en && (enc_count() < 2);
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_done_valid <= 1'b0;
+      enc_busy <= '0;
+      enc_offer_r = 1'b0;
+      for (int s = 0; s < 64; s++) begin
+        enc_left[s] = 0;
+        enc_inside[s] = 1'b0;
+        enc_drain[s] = 0;
+        enc_kill_cycle[s] = -1;
+      end
+    end else begin
+      enc_done_valid <= 1'b0;
+      // an offer is held until taken, or withdrawn with the job's kill in the next cycle
+      if (enc_offer_r && !enc_job_valid && !(kill_valid && kill_slot == enc_offer_slot_r)) begin
+        fail($sformatf("encode offer of slot %0d withdrawn without its kill", enc_offer_slot_r));
+      end
+      if (enc_offer_r && !enc_job_valid) enc_withdrawn++;
+      if (enc_offer_r && enc_job_valid && enc_job != enc_offer_r_job) begin
+        fail("encode job changed while offered");
+      end
+      enc_offer_r = enc_job_valid && !enc_job_ready;
+      enc_offer_slot_r = enc_job.slot;
+      enc_offer_r_job = enc_job;
+      if (enc_job_valid && enc_job_ready) begin
+        desc_t d;
+        seg_t want_seg;
+        int proc;
+        proc = int'((enc_job.out_addr - ENC_OUT_BASE) >> 12);
+        enc_takes++;
+        if (!desc_by_proc.exists(proc)) begin
+          fail($sformatf("encode job for unknown output address %h", enc_job.out_addr));
+        end else begin
+          d = desc_by_proc[proc];
+          want_seg = expect_seg(d);
+          if (d.opcode != 4'(OP_ENCODE) || enc_job.carrier != d.carrier
+              || enc_job.modulation != mod_e'(d.modulation) || enc_job.num_rb != d.num_rb
+              || enc_job.rv != d.rv || enc_job.tb_size != d.tb_size || enc_job.seg != want_seg
+              || enc_job.in_addr != {d.in_addr_hi, d.in_addr_lo}) begin
+            fail($sformatf("encode job fields of process %0d", proc));
+          end
+          field_checks++;
+        end
+        if (enc_inside[enc_job.slot]) fail($sformatf("encode slot %0d taken twice", enc_job.slot));
+        if (busy[enc_job.slot])
+          fail($sformatf("encode slot %0d also in the back end", enc_job.slot));
+        enc_order.push_back(proc);
+        enc_inside[enc_job.slot] = 1'b1;
+        enc_left[enc_job.slot]   = enc_cycles;
+        enc_proc[enc_job.slot]   = proc;
+        enc_busy[enc_job.slot] <= 1'b1;
+      end
+      if (kill_valid) begin
+        enc_kill_cycle[kill_slot] = cycle;
+        if (enc_inside[kill_slot]) begin
+          enc_inside[kill_slot] = 1'b0;
+          enc_drain[kill_slot]  = 3;
+        end
+      end
+      for (int s = 0; s < 64; s++) begin
+        if (enc_drain[s] > 0) begin
+          enc_drain[s]--;
+          if (enc_drain[s] == 0) enc_busy[s] <= 1'b0;
+        end
+        if (enc_inside[s] && enc_left[s] > 0) enc_left[s]--;
+      end
+      for (int s = 0; s < 64; s++) begin
+        if (enc_inside[s] && enc_left[s] == 0) begin
+          enc_inside[s] = 1'b0;
+          enc_done.slot <= 6'(s);
+          enc_done.status <= enc_status_by_proc.exists(
+              enc_proc[s]
+          ) ? enc_status_by_proc[enc_proc[s]] : ST_OK;
+          enc_done_valid <= 1'b1;
+          enc_busy[s] <= 1'b0;
+          break;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // host: descriptor posting and completion consumption
 
   typedef struct {
@@ -673,6 +800,7 @@ module tb_ctl;
     logic retried;
     int slot;
     int num_cb;
+    logic encode;
   } job_expect_t;
 
   job_expect_t expect_by_index[int];
@@ -728,6 +856,7 @@ module tb_ctl;
     e.retried = 1'b0;
     e.slot = -1;
     e.num_cb = int'(expect_seg(dd).c);
+    e.encode = (dd.opcode == 4'(OP_ENCODE));
     if (expect_by_index.exists(int'(desc_prod)) && !expect_by_index[int'(desc_prod)].done) begin
       fail("descriptor index reused before completion");
     end
@@ -767,7 +896,7 @@ module tb_ctl;
         if (c.status != ST_DESC_ERROR && int'(c.harq_proc) != expect_by_index[idx].proc) begin
           fail($sformatf("index %0d: harq_proc %0d", idx, c.harq_proc));
         end
-        if (c.status == ST_OK && (c.cb_crc_ok != 32'h1
+        if (c.status == ST_OK && !expect_by_index[idx].encode && (c.cb_crc_ok != 32'h1
             || int'(c.num_cb) != expect_by_index[idx].num_cb || c.max_iterations != 8'd3
             || c.noise_var != 16'(100 + c.slot))) begin
           fail($sformatf("index %0d: result fields", idx));
@@ -783,6 +912,18 @@ module tb_ctl;
           fail($sformatf("index %0d: ALL_ZERO flag", idx));
         end
         if (c.finish_time > time_value) fail("finish time in the future");
+        if (expect_by_index[idx].encode && !(c.status inside {ST_ILLEGAL, ST_DESC_ERROR})
+            && (c.flags != '0 || c.cb_crc_ok != '0 || c.max_iterations != '0
+            || c.noise_var != '0 || c.timing_offset != '0
+            || int'(c.num_cb) != expect_by_index[idx].num_cb
+            || c.subframe != desc_by_proc[expect_by_index[idx].proc].subframe)) begin
+          fail($sformatf("index %0d: encode completion fields", idx));
+        end
+        stat_expect[0]++;
+        if (c.status == ST_CRC_FAIL) stat_expect[1]++;
+        if (c.status inside {ST_FRONT_END_ERROR, ST_LATE, ST_DECODER_TIMEOUT, ST_PARITY_ERROR,
+                             ST_OUTPUT_ERROR, ST_ABORTED, ST_INPUT_ERROR})
+          stat_expect[2]++;
         expect_by_index[idx].done = 1'b1;
         expect_by_index[idx].cpl_cycle = cycle;
         expect_by_index[idx].retried = c.flags.ring_retry;
@@ -811,7 +952,41 @@ module tb_ctl;
     sf_valid <= 1'b0;
   endtask
 
+  // statistics pulses against the completions the host read since the last reset
+  int stat_pulses[3] = '{0, 0, 0};
+  int stat_expect[3] = '{0, 0, 0};
+  int stat_tests = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (stat_job) stat_pulses[0]++;
+      if (stat_crc_fail) stat_pulses[1]++;
+      if (stat_killed) stat_pulses[2]++;
+    end
+  end
+
+  task automatic check_statistics();
+    if (posted != 0 && completed == posted && cpl_cons == cpl_prod) begin
+      repeat (5) @(posedge i_clk);
+      stat_tests++;
+      if (stat_pulses != stat_expect) begin
+        fail($sformatf(
+             "statistics pulses %0d %0d %0d want %0d %0d %0d",
+             stat_pulses[0],
+             stat_pulses[1],
+             stat_pulses[2],
+             stat_expect[0],
+             stat_expect[1],
+             stat_expect[2]
+             ));
+      end
+    end
+    stat_pulses = '{0, 0, 0};
+    stat_expect = '{0, 0, 0};
+  endtask
+
   task automatic reset_dut(input int cpl_n, input int desc_n);
+    check_statistics();
     i_rst_n <= 1'b0;
     enable  <= 1'b0;
     repeat (4) @(posedge i_clk);
@@ -822,6 +997,10 @@ module tb_ctl;
     expect_by_index.delete();
     expect_retried.delete();
     expect_flags.delete();
+    enc_order.delete();
+    enc_status_by_proc.delete();
+    enc_takes = 0;
+    enc_withdrawn = 0;
     rel_invalidate.delete();
     fe_order.delete();
     be_order.delete();
@@ -876,6 +1055,35 @@ module tb_ctl;
     );
   endfunction
 
+  // an encode job: QPSK, M = 10, TB 1000 bits; allocation, reference signal, NDI and seed fields
+  // hold values a decode job could not use, because an encode job ignores them
+  function automatic logic [255:0] enc_desc(input int proc, input int carrier,
+                                            input logic [31:0] deadline, input int num_rb = 10,
+                                            input int tb = 1000, input int modulation = 0);
+    desc_t d;
+    logic [39:0] in_addr;
+    d = desc_t'(make_desc(
+        2,
+        carrier,
+        modulation,
+        1,
+        proc,
+        700 + proc % 100,
+        95,
+        num_rb,
+        0,
+        15,
+        tb,
+        deadline,
+        ENC_OUT_BASE + 40'(proc * 4096),
+        15
+    ));
+    in_addr = ENC_IN_BASE + 40'(proc * 4096);
+    d.in_addr_lo = in_addr[31:0];
+    d.in_addr_hi = in_addr[39:32];
+    return 256'(d);
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
 
   initial begin
@@ -925,8 +1133,13 @@ module tb_ctl;
     test_evicted_subframe();
     test_ring_full();
     test_reset_mid_traffic();
+    test_encode_order();
+    test_encode_illegal();
+    test_encode_kill();
 
-    $display("job field checks %0d", field_checks);
+    check_statistics();
+    $display("job field checks %0d, statistics checked after %0d tests", field_checks, stat_tests);
+    if (stat_tests < 15) fail("too few tests ended with every completion read");
     if (field_checks < 50) fail("too few dispatched jobs checked field by field");
     if (desc_error_irq_total != error_reads_total) begin
       fail($sformatf(
@@ -1502,6 +1715,122 @@ module tb_ctl;
     end
     consume_en <= 1'b1;
     wait_completed(6, 3000);
+  endtask
+
+  // encode jobs go to the encoder in ring order and never hold up decode jobs; subframe
+  // events leave them alone, and they touch no process
+  task automatic test_encode_order();
+    int want[$];
+    $display("[%0d] encode order", cycle);
+    reset_dut(4, 4);
+    enc_ready_en <= 1'b0;
+    enc_status_by_proc[1903] = ST_INPUT_ERROR;
+    enc_status_by_proc[1904] = ST_OUTPUT_ERROR;
+    // a harq window far too small for any process: encode jobs do not check it
+    harq_size <= 32'h0000_0200;
+    post(enc_desc(1901, 0, far_deadline()), ST_OK);
+    harq_size <= 32'h1000_0000;
+    post(good(1951, 0, 60, far_deadline()), ST_OK);
+    post(enc_desc(1902, 1, far_deadline(), 100, 30000, 2), ST_OK);
+    post(good(1952, 0, 60, far_deadline()), ST_OK);
+    post(enc_desc(1903, 3, far_deadline()), ST_INPUT_ERROR);
+    post(enc_desc(1904, 0, far_deadline()), ST_OUTPUT_ERROR);
+    post(enc_desc(1905, 2, far_deadline()), ST_OK);
+    // a bad, a stale and a ready subframe of an encode job's carrier and subframe number
+    subframe_ready(0, 60);
+    bad_event(0, 701);
+    subframe_ready(2, 705, 1'b1);
+    newest_sf[1] <= 10'd750;
+    newest_sf_valid[1] <= 1'b1;
+    wait_completed(2, 5000);
+    repeat (200) @(posedge i_clk);
+    if (enc_takes != 0) fail("encode job taken while the encoder was not ready");
+    if (slots_used != 7'd5) fail($sformatf("slots in use %0d want 5", slots_used));
+    enc_ready_en <= 1'b1;
+    wait_completed(7, 20000);
+    want = '{1901, 1902, 1903, 1904, 1905};
+    if (enc_order != want) begin
+      fail("encode order");
+      foreach (enc_order[i]) $display("  encoded %0d", enc_order[i]);
+    end
+    if (acquires != 2 || releases != 2) begin
+      fail($sformatf("acquires %0d releases %0d want 2 and 2", acquires, releases));
+    end
+    if (fe_order.size() != 2) fail("encode job dispatched to the front end");
+    if (kills_seen != 0) fail("subframe event killed an encode job");
+    if (!idle || slots_used != 0) fail("slots left occupied");
+    newest_sf_valid[1] <= 1'b0;
+  endtask
+
+  // illegal encode descriptors; the checks an encode job skips are covered by the jobs above
+  task automatic test_encode_illegal();
+    desc_t d;
+    $display("[%0d] illegal encode descriptors", cycle);
+    reset_dut(4, 4);
+    car_enable <= 4'b1011;
+    post(enc_desc(1910, 2, far_deadline()), ST_ILLEGAL);
+    post(enc_desc(1911, 0, far_deadline(), 7), ST_ILLEGAL);
+    post(enc_desc(1912, 0, far_deadline(), 10, 1004), ST_ILLEGAL);
+    d = desc_t'(enc_desc(1913, 0, far_deadline()));
+    d.in_addr_lo[4] = 1'b1;
+    post(256'(d), ST_ILLEGAL);
+    d = desc_t'(enc_desc(1914, 0, far_deadline()));
+    d.out_addr_lo[3] = 1'b1;
+    post(256'(d), ST_ILLEGAL);
+    // K = 40 at 64QAM over 100 RBs: E above 96 (K + 4)
+    post(enc_desc(1915, 0, far_deadline(), 100, 16, 2), ST_ILLEGAL);
+    post(enc_desc(1916, 0, far_deadline(), 100, 216000, 2), ST_ILLEGAL);
+    post(enc_desc(1917, 3, far_deadline()), ST_OK);
+    wait_completed(8, 20000);
+    if (enc_order.size() != 1 || acquires != 0) fail("illegal encode job admitted");
+    car_enable <= 4'b1111;
+  endtask
+
+  // deadline and carrier abort end encode jobs waiting, offered and inside the encoder, each
+  // within 4,000 cycles; the encoder never gets a job after its kill
+  task automatic test_encode_kill();
+    int start;
+    int abort_cycle;
+    $display("[%0d] encode kill", cycle);
+    reset_dut(4, 4);
+    enc_ready_en <= 1'b0;
+    start = cycle;
+    post(enc_desc(1920, 0, time_value + 32'd600), ST_LATE);
+    post(enc_desc(1921, 2, far_deadline()), ST_ABORTED);
+    post(enc_desc(1922, 2, far_deadline()), ST_ABORTED);
+    post(enc_desc(1923, 1, far_deadline()), ST_OK);
+    wait_completed(1, 3000);
+    if (expect_by_index[cpl_order[0]].cpl_cycle - start < 600) fail("LATE before the deadline");
+    if (expect_by_index[cpl_order[0]].cpl_cycle - start > 600 + 64 + 200) fail("LATE too late");
+    repeat (100) @(posedge i_clk);
+    abort_cycle = cycle;
+    car_abort[2] <= 1'b1;
+    @(posedge i_clk);
+    car_abort[2] <= 1'b0;
+    wait_completed(3, 4000);
+    if (cycle - abort_cycle > 4000) fail("encode abort completion too late");
+    enc_ready_en <= 1'b1;
+    wait_completed(4, 4000);
+    if (enc_order.size() != 1 || enc_order[0] != 1923) fail("killed encode job handed over");
+    if (enc_withdrawn != 2) fail($sformatf("%0d offers withdrawn, want 2", enc_withdrawn));
+    // a job inside the encoder is aborted through the busy bitmap
+    enc_cycles = 20000;
+    post(enc_desc(1924, 3, far_deadline()), ST_ABORTED);
+    post(enc_desc(1925, 3, far_deadline()), ST_ABORTED);
+    post(enc_desc(1926, 3, far_deadline()), ST_ABORTED);
+    post(good(1960, 3, 200, far_deadline()), ST_ABORTED);
+    repeat (600) @(posedge i_clk);
+    if (enc_count() != 2) fail("encoder not holding two jobs");
+    abort_cycle = cycle;
+    car_abort[3] <= 1'b1;
+    @(posedge i_clk);
+    car_abort[3] <= 1'b0;
+    wait_completed(8, 4000);
+    if (cycle - abort_cycle > 4000) fail("abort of running encode jobs too late");
+    if (releases != 1) fail($sformatf("releases %0d want 1, the decode job only", releases));
+    enc_cycles = 200;
+    repeat (50) @(posedge i_clk);
+    if (!idle) fail("slots left occupied");
   endtask
 
 endmodule

@@ -68,6 +68,12 @@ module tb_regs;
   logic stat_cb;
   logic [7:0] qpp_idx;
   qpp_t qpp;
+  logic [7:0] enc_qpp_idx;
+  qpp_t enc_qpp;
+  logic [6:0] slots_used;
+  logic [1:0] stage_used;
+  logic [1:0] inbuf_used;
+  logic [2:0] cpl_queued;
   logic [31:0][4:0] colperm;
   logic [3:0][6:0] rv_col;
   logic [15:0][30:0] seed;
@@ -103,6 +109,10 @@ module tb_regs;
       .i_cpl_halted(cpl_halted),
       .i_idle(idle),
       .o_time(time_value),
+      .i_slots_used(slots_used),
+      .i_stage_used(stage_used),
+      .i_inbuf_used(inbuf_used),
+      .i_cpl_queued(cpl_queued),
       .i_irq_cause(irq_cause),
       .o_irq(irq),
       .o_desc_base(desc_base),
@@ -137,6 +147,8 @@ module tb_regs;
       .i_stat_cb(stat_cb),
       .i_qpp_idx(qpp_idx),
       .o_qpp(qpp),
+      .i_enc_qpp_idx(enc_qpp_idx),
+      .o_enc_qpp(enc_qpp),
       .o_colperm(colperm),
       .o_rv_col(rv_col),
       .o_seed(seed),
@@ -282,6 +294,7 @@ module tb_regs;
     add_ro("STAT_CRC_FAIL", 16'h0104, 32'h0);
     add_ro("STAT_KILLED", 16'h0108, 32'h0);
     add_ro("STAT_CB", 16'h010C, 32'h0);
+    add_ro("QUEUE_LEVEL", 16'h001C, 32'h0);
     for (int c = 0; c < 4; c++) begin
       add_ro($sformatf("CAR_STATUS%0d", c), 16'h0094 + 16'(32 * c), 32'h0);
       add_ro($sformatf("CAR_SUBFRAME%0d", c), 16'h0098 + 16'(32 * c), 32'h0);
@@ -316,7 +329,7 @@ module tb_regs;
   logic [12:0] f1_model[188];
   logic [12:0] f2_model[188];
   logic [15:0] unmapped[13] = '{
-      16'h001C,
+      16'h0114,
       16'h004C,
       16'h006C,
       16'h007C,
@@ -362,6 +375,11 @@ module tb_regs;
     car_subframe = '0;
     car_subframe_valid = '0;
     qpp_idx = '0;
+    enc_qpp_idx = '0;
+    slots_used = '0;
+    stage_used = '0;
+    inbuf_used = '0;
+    cpl_queued = '0;
 
     // no ready or valid while in reset, even with requests pending
     repeat (3) @(posedge i_clk);
@@ -620,10 +638,29 @@ module tb_regs;
     for (int i = 0; i < 188; i++) begin
       expect_read(16'h0400 + 16'(4 * i), {3'b0, f2_model[i], 3'b0, f1_model[i]});
       qpp_idx = 8'(i);
+      enc_qpp_idx = 8'(187 - i);
       #0.1;
       check($sformatf("qpp f1 %0d", i), 32'(qpp.f1), 32'(f1_model[i]));
       check($sformatf("qpp f2 %0d", i), 32'(qpp.f2), 32'(f2_model[i]));
+      check($sformatf("encoder qpp f1 %0d", 187 - i), 32'(enc_qpp.f1), 32'(f1_model[187-i]));
+      check($sformatf("encoder qpp f2 %0d", 187 - i), 32'(enc_qpp.f2), 32'(f2_model[187-i]));
     end
+
+    // queue levels: each field from its own input
+    slots_used = 7'd64;
+    stage_used = 2'd2;
+    inbuf_used = 2'd1;
+    cpl_queued = 3'd4;
+    expect_read(16'h001C, 32'h0004_1240);
+    slots_used = 7'd37;
+    stage_used = 2'd1;
+    inbuf_used = 2'd2;
+    cpl_queued = 3'd3;
+    expect_read(16'h001C, 32'h0003_2125);
+    slots_used = '0;
+    stage_used = '0;
+    inbuf_used = '0;
+    cpl_queued = '0;
 
     // reset in mid-traffic: a read and a write in flight, then registers back to reset values
     // while the tables keep their contents
