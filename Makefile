@@ -59,4 +59,4 @@ synth:
 	$(MAKE) -f syn/synth.mk UNIT=$(or $(UNIT),mh_bdm)
 
 formal:
-	TMPDIR=/tmp $(MAKE) -C dv/formal all
+	TMPDIR=/tmp $(MAKE) -C dv/formal all BUILD=$(abspath $(BUILD))/formal

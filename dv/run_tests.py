@@ -56,30 +56,38 @@ def main():
     jobs = [("model/selftest", ["python3", "dv/model/selftest.py"])]
     jobs += [(f"unit/{name}", ["make", "-s", "unit", f"T={name}"]) for name in unit_tests()]
     top = top_tests()
+    build_of = {}
     for entry in top:
         name, case = entry[0], entry[1] if len(entry) > 1 else entry[0]
-        plusargs = " ".join(entry[2:])
+
+        # a build=<name> word picks the simulator, the default build otherwise
+        builds = [word.split("=", 1)[1] for word in entry[2:] if word.startswith("build=")]
+        build_of[f"top/{name}"] = builds[-1] if builds else "default"
+        plusargs = " ".join(word for word in entry[2:] if not word.startswith("build="))
+        if builds:
+            plusargs = (plusargs + f" build={builds[-1]}").strip()
         jobs.append((f"top/{name}", ["make", "-s", "top", f"T={case}", f"NAME={name}", f"PLUSARGS={plusargs}"]))
     if top:
         jobs.append(("top/testbench_selftest", ["make", "-s", "top_selftest"]))
+        build_of["top/testbench_selftest"] = "default"
     jobs = [job for job in jobs if args.filter in job[0]]
 
     known = known_failures()
     passed, failed, known_failed = [], [], []
 
-    # the shared top-level simulator is built once before the cases run; when it
-    # does not build, every top-level test fails here rather than rebuild in parallel
-    if any(name.startswith("top/") for name, _ in jobs):
-        build_log = log_dir / "top_build.log"
+    # each top-level simulator is built once before the cases run; when one does not
+    # build, every top-level test on it fails here rather than rebuild in parallel
+    for build in sorted({build_of[name] for name, _ in jobs if name.startswith("top/")}):
+        build_log = log_dir / f"top_build_{build}.log"
         with open(build_log, "w") as handle:
-            built = subprocess.run(["make", "-s", "top-build"], cwd=ROOT, stdout=handle,
+            built = subprocess.run(["make", "-s", f"top_build_{build}"], cwd=ROOT, stdout=handle,
                                    stderr=subprocess.STDOUT).returncode == 0
         if not built:
             for name, _ in jobs:
-                if name.startswith("top/"):
+                if build_of.get(name) == build:
                     failed.append(name)
                     print(f"{'FAIL':18s} {name:32s} {0.0:7.1f} s  {build_log.relative_to(ROOT)}", flush=True)
-            jobs = [job for job in jobs if not job[0].startswith("top/")]
+            jobs = [job for job in jobs if build_of.get(job[0]) != build]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         futures = [pool.submit(run, name, cmd, log_dir) for name, cmd in jobs]

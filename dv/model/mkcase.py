@@ -27,6 +27,18 @@ CAR_CTRL_ENABLE = 1
 CAR_CTRL_ABORT = 2
 KILLED_FLAG_MASK = rx.FETCH_ERROR | rx.WRITE_ERROR | rx.ALL_ZERO
 NO_COMPLETION = 255
+PARITY_MEMORIES = {"staging": 0, "decoder_input": 1, "extrinsic": 2}
+PARITY_ARM = 1 << 8
+IRQ_CPL = 1 << 0
+IRQ_CPL_HALT = 1 << 1
+IRQ_PARITY = 1 << 4
+IRQ_PROC_DONE = 1 << 5
+IRQ_DESC_ERROR = 1 << 6
+IRQ_CHECKED = IRQ_CPL | IRQ_CPL_HALT | IRQ_PARITY | IRQ_PROC_DONE | IRQ_DESC_ERROR
+KILL_STATUSES = (rx.FRONT_END_ERROR, rx.LATE, rx.DECODER_TIMEOUT, rx.PARITY_ERROR,
+                 rx.OUTPUT_ERROR, rx.ABORTED, rx.INPUT_ERROR)
+DESC_BASE = 0xF000000000
+DESC_LOG2 = 5
 
 
 @dataclass
@@ -53,6 +65,7 @@ class CarrierPlan:
         self.q = None
         self.muted = False
         self.lost_markers = set()
+        self.toff = 0
 
     def subframe_number(self, index):
         return (self.first_subframe + index) % 1024
@@ -69,6 +82,13 @@ class CaseBuilder:
         self.params = {"SAMPLE_PERIOD": SAMPLE_PERIOD, "DRAM_LATENCY": 120, "BACKPRESSURE": 0}
         self.notes = []
         self.actions = []
+        self.checks = []
+        self.reference = None
+        self.check_status = False
+        self.check_estimates = False
+        self.stat_cb = 0
+        self.irq = 0
+        self.watchdog = None
 
     # stimulus
 
@@ -118,6 +138,7 @@ class CaseBuilder:
 
     def proc_command(self, command, proc, **trigger):
         self.action_write("PROC_CMD", 0, command << 12 | proc, **trigger)
+        self.irq |= IRQ_PROC_DONE
         if command == PROC_FLUSH:
             self.table.flush(proc)
         elif command == PROC_DISABLE:
@@ -135,6 +156,9 @@ class CaseBuilder:
 
     def reject(self, entry, status):
         entry.expect = (status, rx.FLAG_MASK, 0, 0, 0, 0)
+        self.irq |= IRQ_CPL
+        if status == rx.DESC_ERROR:
+            self.irq |= IRQ_DESC_ERROR
 
     def admit(self, entry):
         """Validation and acquire; returns True when the job is admitted."""
@@ -157,18 +181,36 @@ class CaseBuilder:
                                  % (self.name, len(self.entries), reason, reason_expected))
         self.reject(entry, rx.ILLEGAL)
 
-    def receive(self, entry):
-        desc = entry.desc
-        plan = self.carriers[desc.carrier]
+    def grid(self, entry):
+        plan = self.carriers[entry.desc.carrier]
         i, q = plan.i, plan.q
         if plan.muted:
             i, q = np.zeros_like(i), np.zeros_like(q)
-        grid = air.receive_grid(i, q, entry.stream_index, nco_freq=plan.channel.nco_freq())
-        symbols, noise = rx.equalize(grid, desc, plan.channel.noise_var_bin())
+        return air.receive_grid(i, q, entry.stream_index, toff=plan.toff,
+                                nco_freq=plan.channel.nco_freq())
+
+    def receive(self, entry):
+        desc = entry.desc
+        plan = self.carriers[desc.carrier]
+        symbols, noise = rx.equalize(self.grid(entry), desc, plan.channel.noise_var_bin())
         return rx.soft_bits(symbols, noise, desc)
 
-    def complete(self, entry, compare_output=True, fetch_error=False):
-        """Decode an admitted job; fetch_error drops the stored values as a failed HARQ read."""
+    def expect_estimates(self, entry):
+        """NOISE_VAR and TIMING_OFFSET against the model's estimator.
+
+        Rounding the model's inputs to whole RE-store units moves its estimates by up to 1.1
+        units (2.1 %) and 0.71/16 sample over the directed cases; the tolerances are twice
+        that plus half an output step."""
+        noise_var, timing = rx.estimates(self.grid(entry), entry.desc)
+        noise_var = min(noise_var, 0xFFFF)
+        tolerance = max(3, int(np.ceil(0.04 * noise_var)))
+        self.checks.append("est %d %d %d %d %d" % (self.entries.index(entry), int(round(noise_var)),
+                                                   tolerance, int(round(timing)), 2))
+
+    def complete(self, entry, compare_output=True, fetch_error=False, write_error=False,
+                 exact_iterations=False):
+        """Decode an admitted job; fetch_error drops the stored values as a failed HARQ read,
+        write_error fails its write-back, and exact_iterations checks MAX_ITER."""
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
@@ -186,8 +228,24 @@ class CaseBuilder:
         stored = None
         if mode == "RETX":
             stored = self.table.entries[desc.harq_proc].buffers
+        if write_error:
+            if mode not in ("NEW", "RETX"):
+                raise AssertionError("%s: only a NEW or RETX job writes back" % self.name)
+            flags |= rx.WRITE_ERROR
         result = rx.decode_soft(desc, soft, self.config, mode, stored, flags)
-        self.table.release(desc, entry.mode, result.buffers, fetch_error=fetch_error)
+        self.table.release(desc, entry.mode, result.buffers, fetch_error=fetch_error,
+                           write_error=write_error)
+        self.stat_cb += result.num_cb
+        self.irq |= IRQ_CPL
+        line = self.entries.index(entry)
+        if mode in ("NEW", "RETX"):
+            self.harq_areas(entry)
+        if self.check_estimates:
+            self.expect_estimates(entry)
+        if exact_iterations:
+            if self.config.early_stop:
+                raise AssertionError("%s: iterations are known only without early stop" % self.name)
+            self.checks.append("iter %d %d" % (line, result.iterations))
         ok = result.status == rx.OK
         if ok and not np.array_equal(result.tb_bits, entry.tx.tb_bits):
             raise AssertionError("%s: model decoded wrong bits with a passing CRC" % self.name)
@@ -208,6 +266,9 @@ class CaseBuilder:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
         self.table.release(desc, entry.mode, killed=True)
         num_cb = coding.segment(desc.tb_size, desc.qm, desc.num_rb).num_cb
+        self.irq |= IRQ_CPL
+        if entry.mode in ("NEW", "RETX"):
+            self.harq_areas(entry)
 
         # mode flags of a killed job are not defined, so only the error flags are compared
         entry.flags_mask = KILLED_FLAG_MASK
@@ -218,6 +279,39 @@ class CaseBuilder:
         num_cb = coding.segment(entry.desc.tb_size, entry.desc.qm, entry.desc.num_rb).num_cb
         entry.flags_mask = 0
         entry.expect = (NO_COMPLETION, 0, 0, num_cb, 0, 0)
+
+    def harq_areas(self, entry):
+        """HARQ areas of a job that writes back, compared with the run without the fault."""
+        desc = entry.desc
+        line = self.entries.index(entry)
+        seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
+        for block, k in enumerate(seg.sizes):
+            self.checks.append("harq %d %x %d" % (line, rx.harq_address(self.config, desc.harq_proc,
+                                                                         block), -(-(k + 4) // 14)))
+
+    def event(self, entry, kind, value=0):
+        """The fault that the job's recovery time is measured from.
+
+        bus: the last error response before its completion; abort: the CAR_CTRL.ABORT write;
+        late: its deadline, or its post or the last marker when the subframe was old; arm: the
+        job's first HARQ request, or the PARITY_INJECT write when it made none; watchdog: the
+        job's first HARQ request plus DEC_WATCHDOG; delay: its completion in the run without
+        the fault; dependent: no measure, and not compared with that run."""
+        self.checks.append("event %d %s %d" % (self.entries.index(entry), kind, value))
+
+    def status_checks(self):
+        lines = []
+        if not self.check_status:
+            return lines
+        killed = sum(1 for entry in self.entries if entry.expect[0] in KILL_STATUSES)
+        lines.append("stat STAT_KILLED %d" % killed)
+        if self.stat_cb is not None:
+            lines.append("stat STAT_CB %d" % self.stat_cb)
+        lines.append("irq %x %x" % (IRQ_CHECKED, self.irq & IRQ_CHECKED))
+        for carrier, plan in sorted(self.carriers.items()):
+            if not plan.lost_markers:
+                lines.append("car_status %d 1 0" % carrier)
+        return lines
 
     # files
 
@@ -238,6 +332,8 @@ class CaseBuilder:
         for index, value in enumerate(tables.seeds()):
             write("SEED", index, value)
         write("DEC_CTRL", 0, self.config.dec_ctrl())
+        if self.watchdog is not None:
+            write("DEC_WATCHDOG", 0, self.watchdog)
         write("HARQ_BASE_LO", 0, self.config.harq_base & 0xFFFFFFFF)
         write("HARQ_BASE_HI", 0, self.config.harq_base >> 32)
         write("HARQ_STRIDE", 0, self.config.harq_stride)
@@ -245,7 +341,7 @@ class CaseBuilder:
         for carrier in sorted(self.carriers):
             plan = self.carriers[carrier]
             write("CAR_CP", carrier, (144 << 16) | 160)
-            write("CAR_TOFF", carrier, 0)
+            write("CAR_TOFF", carrier, plan.toff & 0x7FF)
             write("CAR_NCO", carrier, plan.channel.nco_freq())
             write("CAR_GAP", carrier, 0x100)
             write("CAR_CTRL", carrier, 1)
@@ -293,6 +389,13 @@ class CaseBuilder:
             with open(os.path.join(folder, "actions.txt"), "w") as handle:
                 handle.write("\n".join(self.actions) + "\n")
 
+        checks = self.checks + self.status_checks()
+        if not self.config.enable_256qam or not self.config.enable_enc:
+            checks.append("build %d %d" % (self.config.enable_256qam, self.config.enable_enc))
+        if checks:
+            with open(os.path.join(folder, "checks.txt"), "w") as handle:
+                handle.write("\n".join(checks) + "\n")
+
         period = int(self.params["SAMPLE_PERIOD"])
         self.params.setdefault("MAX_CYCLES", period * longest + 400000)
         with open(os.path.join(folder, "params.txt"), "w") as handle:
@@ -300,6 +403,10 @@ class CaseBuilder:
                 handle.write("%s %s\n" % (key, value))
             if self.notes:
                 handle.write("CASE_NOTE %s\n" % " ".join(self.notes))
+
+        # the same case without the fault, for the jobs that the fault must leave alone
+        if self.reference is not None:
+            self.reference.write(os.path.join(folder, "ref"))
 
 
 def default_channel(seed, snr_db=SNR_DB, cfo_hz=1200.0, delay=3):
@@ -475,6 +582,7 @@ def case_illegal(seed):
 
 def case_qpsk_4car(seed):
     b = CaseBuilder("qpsk_4car", seed)
+    b.check_estimates = True
 
     # four carriers at one sample every two cycles would exceed the FFT's one sample per cycle
     b.params["SAMPLE_PERIOD"] = 6
@@ -601,10 +709,13 @@ def case_abort_waiting(seed):
     for entry in waiting:
         b.kill(entry, rx.ABORTED)
 
+    for entry in waiting:
+        b.event(entry, "abort")
     b.admit(retx)
     result = b.complete(retx)
     if result.status != rx.OK or result.flags & rx.RETX or not result.flags & rx.NO_STORED_DATA:
         raise AssertionError("abort_waiting: the retransmission must run NEW and pass")
+    b.check_status = True
     b.notes.append("job 0 (process 20, NDI 1, subframe 411) passes and leaves process 20"
                    " VALID; jobs 1 to 3 are posted after its completion and wait for subframe"
                    " 414, job 1 as a RETX on process 20; CAR_CTRL.ABORT is written a third of"
@@ -633,10 +744,12 @@ def case_late_waiting(seed):
     b.complete(first)
     b.admit(late)
     b.kill(late, rx.LATE)
+    b.event(late, "late")
     b.admit(after)
     result = b.complete(after)
     if result.status != rx.OK or result.flags & rx.RETX:
         raise AssertionError("late_waiting: the job after the late one must run NEW and pass")
+    b.check_status = True
     b.notes.append("job 0 (process 60, NDI 1, subframe 961) passes and leaves process 60"
                    " VALID; job 1 retransmits on process 60 for subframe 963 with a deadline"
                    " 20000 cycles after posting, which passes while it waits, so it completes"
@@ -660,8 +773,10 @@ def case_late_old_subframe(seed):
     # whether the old job acquires its process or not, process 61 ends EMPTY with NDI 0
     b.admit(old)
     b.kill(old, rx.LATE)
+    b.event(old, "late")
     b.admit(after)
     b.complete(after)
+    b.check_status = True
     b.notes.append("stream subframes 1022, 1023, 0 and 1 and the marker of 2; job 0 names"
                    " subframe 1022 and is posted after the marker of 2, four behind modulo"
                    " 1024, so it completes LATE at once; job 1 on the same process (61, NDI 0)"
@@ -778,7 +893,9 @@ def case_lost_marker(seed):
     b.admit(lost)
     b.admit(later)
     b.kill(lost, rx.LATE)
+    b.event(lost, "late")
     b.complete(later)
+    b.check_status = True
     b.notes.append("stream subframes 150 to 153 with the marker of 151 cleared (its sample"
                    " kept); ingress sees more than 30720 samples after marker 150 and"
                    " reports an overrun; no window starts without a marker, so subframe 151 is"
@@ -789,7 +906,7 @@ def case_lost_marker(seed):
     return b
 
 
-def case_fetch_error(seed):
+def case_fetch_error(seed, fault=True):
     b = CaseBuilder("fetch_error", seed)
     b.add_carrier(0, 590, 3, default_channel(seed))
     first = decode_job(b, stream_index=1, tb_size=1000, num_rb=2, rb_start=0, proc=50, ndi=1,
@@ -804,11 +921,16 @@ def case_fetch_error(seed):
     if b.complete(first).status != rx.CRC_FAIL:
         raise AssertionError("fetch_error: the first transmission must fail")
     b.admit(retx)
-    result = b.complete(retx, fetch_error=True)
+    result = b.complete(retx, fetch_error=fault)
     if result.status != rx.OK:
         raise AssertionError("fetch_error: the retransmission must pass alone")
+    b.check_status = True
     address = rx.harq_address(b.config, 50, 0)
+    if not fault:
+        return b
     b.params["ERR_READ_ADDR"] = "%x" % address
+    b.event(retx, "delay")
+    b.reference = case_fetch_error(seed, fault=False)
     b.notes.append("process 50, NDI 1, TB 1000 bits: rv 0 at M 2 (rate 1.8) fails and leaves"
                    " the process VALID; the retransmission at M 6 acquires as RETX and its"
                    " HARQ read of code block 0 at %x answers SLVERR once, so it completes OK"
@@ -833,6 +955,8 @@ def case_cpl_write_error(seed):
     first.flags |= rx.RETRIED
     b.complete(first)
     b.complete(second)
+    b.event(first, "bus")
+    b.check_status = True
     b.params["CPL_BASE"] = "%x" % CPL_BASE
     b.params["ERR_WRITE_ADDR"] = "%x" % CPL_BASE
     b.notes.append("the completion ring sits at %x and the first write to its entry 0 answers"
@@ -886,7 +1010,7 @@ def case_qam256_m75(seed):
     return b
 
 
-def case_abort_writeback(seed):
+def case_abort_writeback(seed, fault=True):
     b = CaseBuilder("abort_writeback", seed)
 
     # two carriers at one sample every two cycles would fill the FFT completely
@@ -922,15 +1046,28 @@ def case_abort_writeback(seed):
     write_back = write_back_cycles(aborted.desc, b.params["BACKPRESSURE"])
     last_written = first_written + write_back
     pause = first_written + 3 * write_back // 8
+    if not fault:
+        b.complete(aborted)
+        b.complete(other)
+        b.admit(retx)
+        b.complete(retx)
+        return b
     b.action_pause(pause, after_cpl=1)
     b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
     b.kill(aborted, rx.ABORTED)
+    b.event(aborted, "abort")
 
     b.complete(other)
     b.admit(retx)
     result = b.complete(retx)
     if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
         raise AssertionError("abort_writeback: the retransmission must run NEW and pass")
+    b.event(retx, "dependent")
+
+    # how many of the aborted job's code blocks were decoded before the abort is open
+    b.check_status = True
+    b.stat_cb = None
+    b.reference = case_abort_writeback(seed, fault=False)
     b.notes.append("DEC_CTRL cap 2 and 90 %% DRAM backpressure; carrier 0 subframe 871 holds a"
                    " QPSK job at M 4 (process 24) and, behind it in ring order, a QPSK job at"
                    " M 24 with four code blocks (TB 24000 bits, code rate 3.5, process 25,"
@@ -974,7 +1111,10 @@ def case_late_decoding(seed):
         b.admit(entry)
     b.complete(anchor)
     b.kill(late, rx.LATE)
+    b.event(late, "late")
     b.complete(queued)
+    b.check_status = True
+    b.stat_cb = None
     b.notes.append("DEC_CTRL cap 15 without early stop; a QPSK job at M 4 on subframe 461"
                    " completes first; then a QPSK job at M 90 with four code blocks (TB 20000"
                    " bits, process 17) is posted with a deadline %d cycles after posting, and a"
@@ -986,7 +1126,7 @@ def case_late_decoding(seed):
     return b
 
 
-def case_retx_after_fetch_flush(seed):
+def case_retx_after_fetch_flush(seed, fault=True):
     b = CaseBuilder("retx_after_fetch_flush", seed)
     b.add_carrier(0, 640, 6, default_channel(seed))
     first = decode_job(b, stream_index=1, tb_size=1000, num_rb=2, rb_start=0, proc=52, ndi=1,
@@ -1010,14 +1150,19 @@ def case_retx_after_fetch_flush(seed):
     combined = rx.decode_soft(retx.desc, b.receive(retx), b.config, "RETX", stored)
     if combined.status != rx.OK:
         raise AssertionError("retx_after_fetch_flush: the retransmission must pass combined")
-    b.complete(retx, fetch_error=True)
+    b.complete(retx, fetch_error=fault)
     b.proc_command(PROC_FLUSH, 52, after_cpl=2)
     b.admit(third)
     result = b.complete(third)
     if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
         raise AssertionError("retx_after_fetch_flush: the third job must run NEW")
+    b.check_status = True
     address = rx.harq_address(b.config, 52, 0)
+    if not fault:
+        return b
     b.params["ERR_READ_ADDR"] = "%x" % address
+    b.event(retx, "delay")
+    b.reference = case_retx_after_fetch_flush(seed, fault=False)
     b.notes.append("process 52, NDI 1, TB 1000 bits: rv 0 at M 2 fails and leaves the process"
                    " VALID; rv 1 at M 2 fails alone and passes combined, and its HARQ read at"
                    " %x answers SLVERR once, so it completes CRC_FAIL with FETCH_ERROR and"
@@ -1098,6 +1243,328 @@ def case_illegal_ring2(seed):
     return builder
 
 
+def case_harq_write_error(seed, fault=True):
+    b = CaseBuilder("harq_write_error", seed)
+    b.check_estimates = True
+    b.add_carrier(0, 150, 3, default_channel(seed))
+    first = decode_job(b, tb_size=1000, num_rb=6, rb_start=10, proc=34, ndi=1, root=29,
+                       seed_idx=2)
+    other = decode_job(b, tb_size=600, num_rb=4, rb_start=40, proc=35, root=37, n_cs=4,
+                       seed_idx=2)
+    retx = decode_job(b, stream_index=2, tb_size=1000, num_rb=6, rb_start=60, proc=34, ndi=1,
+                      rv=2, root=31, n_cs=7, seed_idx=2, after_cpl=2)
+    tx = b.transmit(first)
+    b.transmit(other)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    b.admit(other)
+    if b.complete(first, write_error=fault).status != rx.OK:
+        raise AssertionError("harq_write_error: the first job must pass")
+    b.complete(other)
+    b.admit(retx)
+    result = b.complete(retx)
+    b.check_status = True
+    if not fault:
+        return b
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("harq_write_error: the retransmission must run NEW and pass")
+    address = rx.harq_address(b.config, 34, 0)
+    b.params["ERR_WRITE_ADDR"] = "%x" % address
+    b.event(first, "delay")
+    b.event(retx, "dependent")
+    b.reference = case_harq_write_error(seed, fault=False)
+    b.notes.append("process 34, NDI 1, TB 1000 bits at M 6 on subframe 151: the HARQ write-back"
+                   " burst at %x answers SLVERR once, so the job still decodes and completes OK"
+                   " with WRITE_ERROR, and its completion is compared in time with the run"
+                   " without the error; a job on process 35 in the same subframe must match"
+                   " that run; the retransmission to process 34 with NDI 1 (rv 2, subframe"
+                   " 152), posted after both completions, finds the process invalidated and"
+                   " passes as NEW with NO_STORED_DATA" % address)
+    return b
+
+
+def parity_case(name, memory, seed, fault):
+    b = CaseBuilder(name, seed)
+    b.check_estimates = True
+    b.config.iterations = 2
+    b.config.early_stop = False
+    b.add_carrier(0, 300, 3, default_channel(seed))
+
+    # carrier 1's window starts 1000 samples after its marker, so its subframe ends 2000 cycles
+    # after carrier 0's and the poisoned job is the first to write the memory
+    b.add_carrier(1, 500, 3, default_channel(seed + 1, cfo_hz=-600.0, delay=1003))
+    b.carriers[1].toff = 1000
+    first = decode_job(b, tb_size=1000, num_rb=6, rb_start=20, proc=36, ndi=1, root=43, n_cs=1,
+                       seed_idx=3)
+    other = decode_job(b, carrier=1, stream_index=2, tb_size=2000, num_rb=12, rb_start=50,
+                       proc=37, root=113, n_cs=6, seed_idx=4)
+    poisoned = decode_job(b, stream_index=2, tb_size=1000, num_rb=6, rb_start=70, proc=36, ndi=1,
+                          rv=2, root=41, n_cs=9, seed_idx=3, after_cpl=1)
+    later = decode_job(b, stream_index=2, tb_size=600, num_rb=4, rb_start=0, proc=38, root=37,
+                       seed_idx=3, after_cpl=3)
+    tx = b.transmit(first)
+    b.transmit(other)
+    b.transmit(poisoned, tx.tb_bits)
+    b.transmit(later)
+    b.render()
+    for entry in (first, other):
+        b.admit(entry)
+    if b.complete(first).status != rx.OK:
+        raise AssertionError("%s: the first job must pass" % name)
+    b.admit(poisoned)
+    if poisoned.mode != "RETX":
+        raise AssertionError("%s: the poisoned job must fetch" % name)
+    b.check_status = True
+    if fault:
+        b.action_write("PARITY_INJECT", 0, PARITY_ARM | PARITY_MEMORIES[memory], after_cpl=1)
+        b.kill(poisoned, rx.PARITY_ERROR)
+        b.event(poisoned, "arm")
+        b.irq |= IRQ_PARITY
+    else:
+        b.complete(poisoned)
+    if b.complete(other).status != rx.OK:
+        raise AssertionError("%s: the job on carrier 1 must pass" % name)
+    b.admit(later)
+    if b.complete(later).status != rx.OK:
+        raise AssertionError("%s: the later job must pass" % name)
+    if not fault:
+        return b
+    b.reference = parity_case(name, memory, seed, False)
+    b.notes.append("DEC_CTRL cap 2 without early stop; a QPSK job at M 6 on carrier 0 subframe"
+                   " 301 (process 36, NDI 1) passes; after its completion PARITY_INJECT arms"
+                   " the %s memory and a retransmission to process 36 (rv 2, subframe 302) is"
+                   " posted; it is the first job to write that memory, because the carrier 1"
+                   " job on subframe 502 (M 12, process 37) waits behind TOFF 1000 and its"
+                   " subframe ends 2000 cycles later; the retransmission completes PARITY_ERROR,"
+                   " and the carrier 1 job, which follows it through the front end and decoder,"
+                   " must match the run without the fault; a job on subframe 302 posted after"
+                   " three completions passes" % memory.replace("_", " "))
+    return b
+
+
+def case_parity_staging(seed):
+    return parity_case("parity_staging", "staging", seed, True)
+
+
+def case_parity_decoder_input(seed):
+    return parity_case("parity_decoder_input", "decoder_input", seed, True)
+
+
+def case_parity_extrinsic(seed):
+    return parity_case("parity_extrinsic", "extrinsic", seed, True)
+
+
+def case_dec_watchdog(seed, fault=True):
+    b = CaseBuilder("dec_watchdog", seed)
+    b.check_estimates = True
+    b.config.early_stop = False
+    b.add_carrier(0, 20, 3, default_channel(seed))
+    stopped = decode_job(b, tb_size=1000, num_rb=6, rb_start=0, proc=39, root=29, seed_idx=5)
+    other = decode_job(b, stream_index=2, tb_size=1000, num_rb=6, rb_start=30, proc=41, root=31,
+                       n_cs=2, seed_idx=5)
+    for entry in (stopped, other):
+        b.transmit(entry)
+    b.render()
+    for entry in (stopped, other):
+        b.admit(entry)
+    b.check_status = True
+    if fault:
+        b.watchdog = 100
+        b.action_write("DEC_WATCHDOG", 0, 0xFFFFF, after_cpl=1)
+        b.kill(stopped, rx.DECODER_TIMEOUT)
+        b.event(stopped, "watchdog", 100)
+    else:
+        b.complete(stopped)
+    if b.complete(other).status != rx.OK:
+        raise AssertionError("dec_watchdog: the later job must pass")
+    if not fault:
+        return b
+    b.reference = case_dec_watchdog(seed, fault=False)
+    b.notes.append("early stop off and DEC_WATCHDOG 100: the QPSK job at M 6 (K 1024) on"
+                   " subframe 21 completes DECODER_TIMEOUT; DEC_WATCHDOG goes back to 0xFFFFF"
+                   " after that completion; a job posted at the start for subframe 22 then"
+                   " passes and must match the run without the small watchdog")
+    return b
+
+
+def case_iter_cap(seed):
+    b = CaseBuilder("iter_cap", seed)
+    b.check_estimates = True
+    b.config.iterations = 1
+    b.config.early_stop = False
+    b.add_carrier(0, 610, 3, default_channel(seed, snr_db=35.0))
+    single = decode_job(b, tb_size=1000, num_rb=8, rb_start=4, proc=42, root=83, seed_idx=6)
+    eight = decode_job(b, stream_index=2, tb_size=2000, num_rb=12, rb_start=30, proc=43, root=131,
+                       n_cs=3, seed_idx=6, after_cpl=1)
+    for entry in (single, eight):
+        b.transmit(entry)
+    b.render()
+    b.admit(single)
+    if b.complete(single, exact_iterations=True).status != rx.OK:
+        raise AssertionError("iter_cap: the job must pass at one iteration")
+    b.config.iterations = 8
+    b.action_write("DEC_CTRL", 0, b.config.dec_ctrl(), after_cpl=1)
+    b.admit(eight)
+    if b.complete(eight, exact_iterations=True).status != rx.OK:
+        raise AssertionError("iter_cap: the job must pass at eight iterations")
+
+    # setup writes the cap of the first job
+    b.config.iterations = 1
+    b.check_status = True
+    b.notes.append("early stop off; DEC_CTRL cap 1 for a QPSK job at M 8 (K 1024) on subframe"
+                   " 611, which completes OK with MAX_ITER 1; cap 8 is written after its"
+                   " completion, and a QPSK job at M 12 (K 2048) on subframe 612, posted then,"
+                   " completes OK with MAX_ITER 8")
+    return b
+
+
+def case_output_error(seed, fault=True):
+    b = CaseBuilder("output_error", seed)
+    b.check_estimates = True
+    b.add_carrier(0, 800, 3, default_channel(seed))
+    failing = decode_job(b, tb_size=2000, num_rb=12, rb_start=0, proc=44, ndi=1, root=131,
+                         seed_idx=7)
+    other = decode_job(b, tb_size=600, num_rb=4, rb_start=60, proc=45, root=37, n_cs=5,
+                       seed_idx=7)
+    retx = decode_job(b, stream_index=2, tb_size=2000, num_rb=12, rb_start=30, proc=44, ndi=1,
+                      rv=1, root=113, n_cs=3, seed_idx=7, after_cpl=2)
+    tx = b.transmit(failing)
+    b.transmit(other)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+    b.admit(failing)
+    b.admit(other)
+    b.check_status = True
+    if fault:
+        b.kill(failing, rx.OUTPUT_ERROR)
+        b.stat_cb += 1
+        b.event(failing, "bus")
+        b.params["ERR_WRITE_ADDR"] = "%x" % failing.desc.out_addr
+    else:
+        b.complete(failing)
+    b.complete(other)
+    b.admit(retx)
+    result = b.complete(retx)
+    if not fault:
+        return b
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("output_error: the retransmission must run NEW and pass")
+    b.event(retx, "dependent")
+    b.reference = case_output_error(seed, fault=False)
+    b.notes.append("the first output write of the QPSK job at M 12 on subframe 801 (process"
+                   " 44, NDI 1, one code block) answers SLVERR, so it completes OUTPUT_ERROR"
+                   " and invalidates the process; the job behind it must match the run without"
+                   " the error; a retransmission to process 44 with NDI 1 on subframe 802,"
+                   " posted after both completions, passes as NEW with NO_STORED_DATA")
+    return b
+
+
+def case_desc_error(seed, fault=True):
+    b = CaseBuilder("desc_error", seed)
+    b.check_estimates = True
+    b.add_carrier(0, 420, 2, default_channel(seed))
+    first = decode_job(b, tb_size=600, num_rb=4, rb_start=0, proc=46, root=37, seed_idx=8)
+    lost = decode_job(b, tb_size=1000, num_rb=6, rb_start=20, proc=48, root=29, n_cs=4,
+                      seed_idx=8)
+    behind = decode_job(b, tb_size=600, num_rb=4, rb_start=50, proc=47, root=37, n_cs=8,
+                        seed_idx=8)
+    again = decode_job(b, tb_size=1000, num_rb=6, rb_start=70, proc=48, root=31, n_cs=2,
+                       seed_idx=8, after_cpl=3)
+    tx = b.transmit(lost)
+    b.transmit(first)
+    b.transmit(behind)
+    b.transmit(again, tx.tb_bits)
+    b.render()
+    b.admit(first)
+    b.check_status = True
+    if fault:
+        b.reject(lost, rx.DESC_ERROR)
+        b.event(lost, "bus")
+        b.params["ERR_READ_ADDR"] = "%x" % (DESC_BASE + 32 * 1)
+    else:
+        b.admit(lost)
+    b.admit(behind)
+    b.complete(first)
+    if not fault:
+        b.complete(lost)
+    b.complete(behind)
+    b.admit(again)
+    result = b.complete(again)
+    if not fault:
+        return b
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("desc_error: the job after the error must run NEW")
+    b.event(again, "dependent")
+    b.reference = case_desc_error(seed, fault=False)
+    b.notes.append("the read of descriptor ring entry 1 answers SLVERR, so that descriptor"
+                   " (process 48) completes DESC_ERROR and its entry is consumed; the jobs in"
+                   " entries 0 and 2 must match the run without the error; a job on process"
+                   " 48 with NDI 0, posted after three completions, runs NEW with"
+                   " NO_STORED_DATA, which shows the failed read acquired nothing")
+    return b
+
+
+def case_k528(seed):
+    b = CaseBuilder("k528", seed)
+    b.check_estimates = True
+    b.config.early_stop = False
+    b.add_carrier(0, 50, 2, default_channel(seed))
+    jobs = [
+        decode_job(b, tb_size=504, num_rb=3, rb_start=0, proc=53, root=29, seed_idx=9),
+        decode_job(b, tb_size=984, num_rb=5, rb_start=40, proc=54, root=53, n_cs=6,
+                   seed_idx=9, rv=3),
+    ]
+    for entry in jobs:
+        b.transmit(entry)
+    b.render()
+    for entry in jobs:
+        b.admit(entry)
+    for entry in jobs:
+        if b.complete(entry, exact_iterations=True).status != rx.OK:
+            raise AssertionError("k528: every job must pass")
+    sizes = [coding.segment(e.desc.tb_size, e.desc.qm, e.desc.num_rb).sizes[0] for e in jobs]
+    if sizes != [528, 1008] or [engine_count(k) for k in sizes] != [16, 16]:
+        raise AssertionError("k528: the blocks must be K 528 and 1008 on sixteen engines")
+    b.check_status = True
+    b.notes.append("early stop off, cap 6; QPSK jobs with K 528 (M 33 per engine at sixteen"
+                   " engines, M 3) and K 1008 (M 63, rv 3, M 5) on subframe 51; both pass with"
+                   " MAX_ITER 6")
+    return b
+
+
+def case_reduced_build(seed):
+    b = CaseBuilder("reduced_build", seed)
+    b.check_estimates = True
+    b.config.enable_256qam = False
+    b.config.enable_enc = False
+    b.add_carrier(0, 900, 2, default_channel(seed, snr_db=40.0))
+    first = decode_job(b, tb_size=1000, num_rb=6, rb_start=0, proc=55, root=29, seed_idx=10)
+    qam256 = decode_job(b, tb_size=4000, num_rb=4, rb_start=10, modulation=3, proc=56, root=31,
+                        seed_idx=10)
+    encode = rx.Descriptor(opcode=rx.OP_ENCODE, tb_size=1000, num_rb=6, rb_start=20,
+                           harq_proc=57, zc_root=29, in_addr=OUT_BASE + 0x80000)
+    encode = b.post(encode, 0, 0, 1)
+    qam16 = decode_job(b, tb_size=3000, num_rb=9, rb_start=60, modulation=1, proc=58, root=97,
+                       seed_idx=10)
+    b.transmit(first)
+    b.transmit(qam16)
+    b.render()
+    b.admit(first)
+    b.expect_illegal(qam256, "256qam not built")
+    b.expect_illegal(encode, "encoder not built")
+    b.admit(qam16)
+    for entry in (first, qam16):
+        if b.complete(entry).status != rx.OK:
+            raise AssertionError("reduced_build: the decode jobs must pass")
+    b.check_status = True
+    b.notes.append("build without 256QAM and encoder: a 256QAM decode descriptor and an encode"
+                   " descriptor complete ILLEGAL; a QPSK job at M 6 and a 16QAM job at M 9 on"
+                   " subframe 901, one before and one behind them in the ring, pass")
+    return b
+
+
 CASES = {
     "qpsk_k40": case_qpsk_k40,
     "qpsk_small": case_qpsk_small,
@@ -1125,20 +1592,34 @@ CASES = {
     "reset_busy": case_reset_busy,
     "qpsk_full_band": case_qpsk_full_band,
     "illegal_ring2": case_illegal_ring2,
+    "harq_write_error": case_harq_write_error,
+    "parity_staging": case_parity_staging,
+    "parity_decoder_input": case_parity_decoder_input,
+    "parity_extrinsic": case_parity_extrinsic,
+    "dec_watchdog": case_dec_watchdog,
+    "iter_cap": case_iter_cap,
+    "output_error": case_output_error,
+    "desc_error": case_desc_error,
+    "k528": case_k528,
+    "reduced_build": case_reduced_build,
 }
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("case", choices=sorted(CASES) + ["all"])
+    parser.add_argument("case", help="one of %s, all, or a random case" % ", ".join(sorted(CASES)))
     parser.add_argument("out_dir")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.case == "all":
         for name, function in CASES.items():
             function(args.seed).write(os.path.join(args.out_dir, name))
-    else:
+    elif args.case in CASES:
         CASES[args.case](args.seed).write(args.out_dir)
+    else:
+        # random traffic, encode and full-load cases live in their own modules
+        import randcase
+        randcase.write_named(args.case, args.out_dir)
 
 
 if __name__ == "__main__":

@@ -19,6 +19,7 @@ DECODER_TIMEOUT = 7
 PARITY_ERROR = 8
 OUTPUT_ERROR = 9
 ABORTED = 10
+INPUT_ERROR = 11
 
 # flags
 FETCH_ERROR = 1 << 0
@@ -102,10 +103,12 @@ def illegal_reason(desc, config, table=None):
         return "256qam not built"
     if not config.enabled_carriers[desc.carrier]:
         return "carrier disabled"
-    if not air.is_legal_num_rb(desc.num_rb) or desc.rb_start + desc.num_rb > 100:
+    # an encode job uses no allocation position, reference signal or HARQ process
+    decode = desc.opcode == OP_DECODE
+    if not air.is_legal_num_rb(desc.num_rb) or (decode and desc.rb_start + desc.num_rb > 100):
         return "allocation"
     n_zc = air.largest_prime_below(12 * desc.num_rb)
-    if desc.zc_root == 0 or desc.zc_root >= n_zc or desc.n_cs > 11:
+    if decode and (desc.zc_root == 0 or desc.zc_root >= n_zc or desc.n_cs > 11):
         return "reference signal"
     if desc.tb_size < 8 or desc.tb_size % 8:
         return "tb size"
@@ -119,8 +122,8 @@ def illegal_reason(desc, config, table=None):
         return "repetition"
     if desc.out_addr % 32 or (desc.opcode == OP_ENCODE and desc.in_addr % 32):
         return "alignment"
-    if (seg.num_cb * CB_BYTES > config.harq_stride
-            or (desc.harq_proc + 1) * config.harq_stride > config.harq_size):
+    if decode and (seg.num_cb * CB_BYTES > config.harq_stride
+                   or (desc.harq_proc + 1) * config.harq_stride > config.harq_size):
         return "harq region"
     if table is not None and desc.opcode == OP_DECODE:
         entry = table.entries[desc.harq_proc]
@@ -348,3 +351,41 @@ def harq_beats(buffer):
 
 def harq_address(config, proc, block):
     return config.harq_base + proc * config.harq_stride + block * CB_BYTES
+
+
+# channel estimator outputs of the completion
+
+STORE_SCALE = 256.0
+
+
+def smoothing_windows(n):
+    """Start and length of the five-element moving average, shrunk at the allocation edges."""
+    starts = np.maximum(np.arange(n) - 2, 0)
+    ends = np.minimum(np.arange(n) + 3, n)
+    return starts, ends - starts
+
+
+def estimates(grid, desc, integer_store=False):
+    """NOISE_VAR (store units squared) and TIMING_OFFSET (1/16 sample) before rounding.
+
+    integer_store rounds the received elements to whole store units first, as the RE store
+    holds them."""
+    first = 12 * desc.rb_start
+    last = first + 12 * desc.num_rb
+    rs = air.reference_signal(desc.num_rb, desc.zc_root, desc.n_cs)
+    n = last - first
+    starts, lengths = smoothing_windows(n)
+    residual = 0.0
+    correlation = 0.0
+    for symbol in air.RS_SYMBOLS:
+        y = grid[symbol, first:last] * STORE_SCALE
+        if integer_store:
+            y = np.round(y.real) + 1j * np.round(y.imag)
+        h_ls = y * np.conj(rs)
+        sums = np.concatenate([[0], np.cumsum(h_ls)])
+        h_s = (sums[starts + lengths] - sums[starts]) / lengths
+        residual += np.sum(np.abs(h_ls - h_s) ** 2)
+        correlation += np.sum(h_ls[1:] * np.conj(h_ls[:-1]))
+    noise_var = residual / (2 * np.sum(1.0 - 1.0 / lengths))
+    timing = -np.angle(correlation) * air.FFT_SIZE / (2 * np.pi) * 16
+    return noise_var, timing

@@ -82,6 +82,11 @@ module mh_tb_dram
   int stat_flushed = 0;
   int stat_max_reads = 0;
 
+  // timing record for recovery figures
+  longint write_cycle[logic [INDEX_W-1:0]];
+  longint request_cycles[logic [INDEX_W-1:0]][$];
+  longint error_cycles[$];
+
   initial begin
     o_arready = 1'b0;
     o_awready = 1'b0;
@@ -156,6 +161,31 @@ module mh_tb_dram
         resp_queue.size() == 0 && !o_rvalid && !o_bvalid;
   endfunction
 
+  // cycle of the last completed write of the beat, -1 if none
+  function automatic longint last_write_cycle(input logic [AXI_ADDR_W-1:0] addr);
+    logic [INDEX_W-1:0] index;
+    index = addr[AXI_ADDR_W-1:5];
+    return write_cycle.exists(index) ? write_cycle[index] : -1;
+  endfunction
+
+  // first read or write burst starting at the address on or after a cycle, -1 if none
+  function automatic longint first_request(input logic [AXI_ADDR_W-1:0] addr,
+                                           input longint after);
+    logic [INDEX_W-1:0] index;
+    index = addr[AXI_ADDR_W-1:5];
+    if (request_cycles.exists(index))
+      foreach (request_cycles[index][i]) if (request_cycles[index][i] >= after) return request_cycles[index][i];
+    return -1;
+  endfunction
+
+  // last error response handed over on or before a cycle, -1 if none
+  function automatic longint last_error(input longint limit);
+    longint found;
+    found = -1;
+    foreach (error_cycles[i]) if (error_cycles[i] <= limit) found = error_cycles[i];
+    return found;
+  endfunction
+
   function automatic int outstanding();
     return read_queue.size() + write_queue.size() + resp_queue.size();
   endfunction
@@ -218,6 +248,7 @@ module mh_tb_dram
         burst.due  = cycle + longint'(latency);
         burst.err  = take_error(1'b0, i_araddr, int'(i_arlen));
         read_queue.push_back(burst);
+        request_cycles[i_araddr[AXI_ADDR_W-1:5]].push_back(cycle);
         stat_read_bursts[i_arid[AXI_ID_W-1-:2]]++;
         if (read_queue.size() > stat_max_reads) stat_max_reads = read_queue.size();
       end
@@ -228,6 +259,7 @@ module mh_tb_dram
         burst.due  = 0;
         burst.err  = take_error(1'b1, i_awaddr, int'(i_awlen));
         write_queue.push_back(burst);
+        request_cycles[i_awaddr[AXI_ADDR_W-1:5]].push_back(cycle);
         stat_write_bursts[i_awid[AXI_ID_W-1-:2]]++;
       end
       if (i_wvalid && o_wready) begin
@@ -245,8 +277,10 @@ module mh_tb_dram
           stat_write_beats[burst.id[AXI_ID_W-1-:2]] += staged.size();
           if (burst.err) stat_write_errors++;
           else
-            foreach (staged[b])
-            poke_beat(burst.addr + AXI_ADDR_W'(b * BEAT_BYTES), staged[b].data, staged[b].strb);
+            foreach (staged[b]) begin
+              poke_beat(burst.addr + AXI_ADDR_W'(b * BEAT_BYTES), staged[b].data, staged[b].strb);
+              write_cycle[burst.addr[AXI_ADDR_W-1:5]+INDEX_W'(b)] = cycle;
+            end
           staged.delete();
           burst.due = cycle + longint'(latency);
           resp_queue.push_back(burst);
@@ -256,6 +290,7 @@ module mh_tb_dram
       // read data, in request order
       if (o_rvalid && i_rready) begin
         stat_read_beats[read_queue[0].id[AXI_ID_W-1-:2]]++;
+        if (o_rresp != RESP_OKAY) error_cycles.push_back(cycle);
         if (read_beat == read_queue[0].len) begin
           if (read_queue[0].err) stat_read_errors++;
           void'(read_queue.pop_front());
@@ -278,7 +313,10 @@ module mh_tb_dram
       end
 
       // write responses
-      if (o_bvalid && i_bready) void'(resp_queue.pop_front());
+      if (o_bvalid && i_bready) begin
+        if (o_bresp != RESP_OKAY) error_cycles.push_back(cycle);
+        void'(resp_queue.pop_front());
+      end
       if (!(o_bvalid && !i_bready)) begin
         if (resp_queue.size() > 0 && resp_queue[0].due <= cycle && !stall()) begin
           o_bvalid <= 1'b1;

@@ -1,4 +1,7 @@
-module tb_mh_bdm;
+module tb_mh_bdm #(
+    parameter bit ENABLE_256QAM = 1'b1,
+    parameter bit ENABLE_ENC = 1'b1
+);
   import mh_pkg::*;
   import mh_tb_pkg::*;
 
@@ -10,6 +13,7 @@ module tb_mh_bdm;
   localparam logic [255:0] POISON = {8{32'hC0DEDEAD}};
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int NO_COMPLETION = 255;
+  localparam longint RECOVERY_LIMIT = 4000;
 
   // settings
   string case_dir = "case";
@@ -26,6 +30,8 @@ module tb_mh_bdm;
   int poll_interval = 2000;
   int selftest = 0;
   int seed = 1;
+  string dump_dir = "";
+  bit keep_going = 1'b0;
 
   // clock and reset
   logic clk = 1'b0;
@@ -98,7 +104,10 @@ module tb_mh_bdm;
   logic axi_rlast;
   logic axi_rvalid;
 
-  mh_bdm u_dut (
+  mh_bdm #(
+      .ENABLE_256QAM(ENABLE_256QAM),
+      .ENABLE_ENC   (ENABLE_ENC)
+  ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n && !use_standin),
       .i_car_tvalid  (car_tvalid),
@@ -342,6 +351,50 @@ module tb_mh_bdm;
   int halts = 0;
   longint axil_reads = 0;
   longint axil_writes = 0;
+
+  // case checks beyond the completion fields
+  typedef struct {
+    string kind;
+    longint value;
+  } event_t;
+
+  typedef struct {
+    int status;
+    logic [31:0] flags;
+    logic [31:0] cb_crc_ok;
+    int num_cb;
+    int max_iter;
+    logic [31:0] estimates;
+    longint written;
+    logic [63:0] out_hash;
+    logic [63:0] harq_hash;
+  } record_t;
+
+  logic [AXI_ADDR_W-1:0] harq_addr[int][$];
+  int harq_beats[int][$];
+  event_t events[int];
+  int iter_expect[int];
+  int est_expect[int][4];
+  int stat_expect[string];
+  logic [31:0] irq_check_mask = '0;
+  logic [31:0] irq_check_value = '0;
+  bit irq_check = 1'b0;
+  logic [31:0] car_status_mask[int];
+  logic [31:0] car_status_value[int];
+  int build_256qam = 1;
+  int build_enc = 1;
+  logic [31:0] irq_seen = '0;
+  record_t ref_records[int];
+  bit have_ref = 1'b0;
+  int dump_fd = 0;
+  longint post_cycle[int];
+  longint deadline_cycle[int];
+  longint abort_cycle[N_CARRIERS] = '{default: -1};
+  longint arm_cycle = -1;
+  longint marker_cycles[N_CARRIERS][$];
+  longint recovery_worst = -1;
+  int recovery_count = 0;
+  int watchdog_cycles = 32'h000F_FFFF;
 
   function automatic bit stall();
     return backpressure > 0 && $urandom_range(99) < backpressure;
@@ -593,6 +646,125 @@ module tb_mh_bdm;
       foreach (u_dram.err_write_left[i]) u_dram.err_write_left[i] = write_error_count;
   endfunction
 
+  function automatic void load_checks();
+    string lines[$];
+    string tokens[$];
+    longint a;
+    longint b;
+    logic [63:0] hex_a;
+    logic [63:0] hex_b;
+    bit ok;
+    if (!read_lines({case_dir, "/checks.txt"}, lines, 1'b0)) return;
+    foreach (lines[i]) begin
+      split(lines[i], tokens);
+      ok = 1'b0;
+      if (tokens.size() == 4 && tokens[0] == "harq") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_hex(tokens[2], hex_a)) ok = 1'b0;
+        if (!parse_dec(tokens[3], b)) ok = 1'b0;
+        if (ok) begin
+          harq_addr[int'(a)].push_back(AXI_ADDR_W'(hex_a));
+          harq_beats[int'(a)].push_back(int'(b));
+        end
+      end else if (tokens.size() == 4 && tokens[0] == "event") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_dec(tokens[3], b)) ok = 1'b0;
+        if (!(tokens[2] inside {"bus", "abort", "late", "arm", "watchdog", "delay", "dependent"}))
+          ok = 1'b0;
+        if (ok) events[int'(a)] = '{kind: tokens[2], value: b};
+      end else if (tokens.size() == 6 && tokens[0] == "est") begin
+        int values[4];
+        longint number;
+        ok = parse_dec(tokens[1], a);
+        for (int k = 0; k < 4; k++) begin
+          string text;
+          bit negative;
+          text = tokens[2+k];
+          negative = text.len() > 1 && text[0] == "-";
+          if (negative) text = text.substr(1, text.len() - 1);
+          if (!parse_dec(text, number)) ok = 1'b0;
+          values[k] = negative ? -int'(number) : int'(number);
+        end
+        if (ok) est_expect[int'(a)] = values;
+      end else if (tokens.size() == 3 && tokens[0] == "iter") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_dec(tokens[2], b)) ok = 1'b0;
+        if (ok) iter_expect[int'(a)] = int'(b);
+      end else if (tokens.size() == 3 && tokens[0] == "stat") begin
+        ok = parse_dec(tokens[2], a);
+        if (mh_reg_addr(tokens[1], 0) < 0) ok = 1'b0;
+        if (ok) stat_expect[tokens[1]] = int'(a);
+      end else if (tokens.size() == 3 && tokens[0] == "irq") begin
+        ok = parse_hex(tokens[1], hex_a);
+        if (!parse_hex(tokens[2], hex_b)) ok = 1'b0;
+        irq_check = ok;
+        irq_check_mask = hex_a[31:0];
+        irq_check_value = hex_b[31:0];
+      end else if (tokens.size() == 4 && tokens[0] == "car_status") begin
+        ok = parse_dec(tokens[1], a);
+        if (a >= N_CARRIERS) ok = 1'b0;
+        if (!parse_hex(tokens[2], hex_a)) ok = 1'b0;
+        if (!parse_hex(tokens[3], hex_b)) ok = 1'b0;
+        if (ok) begin
+          car_status_mask[int'(a)] = hex_a[31:0];
+          car_status_value[int'(a)] = hex_b[31:0];
+        end
+      end else if (tokens.size() == 3 && tokens[0] == "build") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_dec(tokens[2], b)) ok = 1'b0;
+        build_256qam = int'(a);
+        build_enc = int'(b);
+      end
+      if (!ok) fail($sformatf("checks.txt: unparsed line '%s'", lines[i]));
+    end
+    if (build_256qam != int'(ENABLE_256QAM) || build_enc != int'(ENABLE_ENC))
+      fail($sformatf(
+           "the case is for the build with 256QAM %0d and encoder %0d, this simulator has %0d and %0d",
+           build_256qam,
+           build_enc,
+           ENABLE_256QAM,
+           ENABLE_ENC
+           ));
+  endfunction
+
+  // completions of the run without the fault, from its dump
+  function automatic void load_reference(input string path);
+    string lines[$];
+    int line;
+    record_t r;
+    void'(read_lines(path, lines, 1'b1));
+    foreach (lines[i]) begin
+      if ($sscanf(
+              lines[i],
+              "%d %d %h %h %d %d %h %d %h %h",
+              line,
+              r.status,
+              r.flags,
+              r.cb_crc_ok,
+              r.num_cb,
+              r.max_iter,
+              r.estimates,
+              r.written,
+              r.out_hash,
+              r.harq_hash
+          ) != 10) begin
+        fail($sformatf("%s: unparsed line '%s'", path, lines[i]));
+        continue;
+      end
+      ref_records[line] = r;
+    end
+    have_ref = 1'b1;
+    note($sformatf("run without the fault: %0d completions", ref_records.num()));
+  endfunction
+
+  function automatic logic [63:0] hash_bytes(input logic [AXI_ADDR_W-1:0] addr, input int count,
+                                             input logic [63:0] seed);
+    logic [63:0] h;
+    h = seed;
+    for (int b = 0; b < count; b++) h = (h ^ 64'(u_dram.peek_byte(addr + AXI_ADDR_W'(b)))) * 64'h100000001B3;
+    return h;
+  endfunction
+
   function automatic void load_case();
     string lines[$];
     string path;
@@ -630,6 +802,7 @@ module tb_mh_bdm;
     end
 
     void'(read_lines({case_dir, "/actions.txt"}, actions, 1'b0));
+    load_checks();
 
     void'(read_lines({case_dir, "/expect.txt"}, elines, 1'b1));
     foreach (elines[i]) begin
@@ -716,7 +889,10 @@ module tb_mh_bdm;
       car_tvalid[c] <= 1'b0;
       reset_kick[c] = 1'b0;
       if (!filler) begin
-        if (samples[c][index][32]) markers[c]++;
+        if (samples[c][index][32]) begin
+          markers[c]++;
+          marker_cycles[c].push_back(tb_cycle);
+        end
         index++;
       end
       repeat (sample_period - 1) @(posedge clk);
@@ -763,7 +939,7 @@ module tb_mh_bdm;
         "CRC_POLY_A",
         "CRC_POLY_B"
     };
-    logic [15:0] unmapped[3] = '{16'h001C, 16'h004C, 16'h0FFC};
+    logic [15:0] unmapped[3] = '{16'h0048, 16'h004C, 16'h0FFC};
     logic [31:0] value;
     int reset_value;
     foreach (names[i]) begin
@@ -788,9 +964,9 @@ module tb_mh_bdm;
     reg_read("BUILD", 0, value);
     if (mh_field_get(
             "BUILD_ENABLE_256QAM", value
-        ) != 1 || mh_field_get(
+        ) != int'(ENABLE_256QAM) || mh_field_get(
             "BUILD_ENABLE_ENC", value
-        ) != 1 || mh_field_get(
+        ) != int'(ENABLE_ENC) || mh_field_get(
             "BUILD_N_ENGINES", value
         ) != N_ENGINES || mh_field_get(
             "BUILD_LOG2_N_PROCESSES", value
@@ -799,7 +975,8 @@ module tb_mh_bdm;
         ) || mh_field_get(
             "BUILD_N_JOB_SLOTS", value
         ) != N_JOB_SLOTS)
-      fail($sformatf("BUILD reads %h, not the default build", value));
+      fail($sformatf("BUILD reads %h, not the build with 256QAM %0d and encoder %0d", value,
+                     ENABLE_256QAM, ENABLE_ENC));
 
     // unmapped addresses read 0
     foreach (unmapped[i]) begin
@@ -848,6 +1025,7 @@ module tb_mh_bdm;
       end
       reg_write_check(name, index, value);
       if (name == "DEC_CTRL") iter_cap = mh_reg_expect("DEC_CTRL", value) & 32'hF;
+      if (name == "DEC_WATCHDOG") watchdog_cycles = int'(value);
     end
     note($sformatf("setup: %0d register writes", lines.size()));
   endtask
@@ -874,6 +1052,12 @@ module tb_mh_bdm;
   function automatic bit is_done(input int line);
     foreach (completed[i]) if (completed[i] == line) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // a negative count waits for one descriptor instead, -1 for the first line
+  function automatic bit cpl_reached(input longint after_cpl);
+    if (after_cpl >= 0) return completed_total >= after_cpl;
+    return is_done(int'(-after_cpl - 1));
   endfunction
 
   // jobs in flight at a reset end without a completion, and the host posts them again unless
@@ -911,7 +1095,7 @@ module tb_mh_bdm;
         fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
         return;
       end
-      while (completed_total < after_cpl || markers[0] < after_sf || tb_cycle < after_cycles)
+      while (!cpl_reached(after_cpl) || markers[0] < after_sf || tb_cycle < after_cycles)
       @(posedge clk);
       if (tokens[3] == "W" && tokens.size() == 7 && $sscanf(
               {tokens[5], " ", tokens[6]}, "%h %h", index, value
@@ -922,9 +1106,47 @@ module tb_mh_bdm;
         else begin
           note($sformatf("action: %s[%0d] = %h", tokens[4], index, value));
           reg_write(tokens[4], index, value);
+          if (tokens[4] == "CAR_CTRL" && mh_field_get("CAR_CTRL_ABORT", value) != 0 &&
+              index < N_CARRIERS)
+            abort_cycle[index] = tb_cycle;
+          if (tokens[4] == "PARITY_INJECT" && mh_field_get("PARITY_INJECT_ARM", value) != 0)
+            arm_cycle = tb_cycle;
+          if (tokens[4] == "DEC_WATCHDOG") watchdog_cycles = int'(value);
           if (tokens[4] == "IRQ_ENABLE") irq_enable_mask = mh_reg_expect("IRQ_ENABLE", value);
           if (tokens[4] == "DEC_CTRL") iter_cap = mh_reg_expect("DEC_CTRL", value) & 32'hF;
         end
+      end else if (tokens[3] == "R" && tokens.size() == 6 && $sscanf(
+              tokens[5], "%h", index
+          ) == 1) begin
+        logic [31:0] time_now;
+        if (mh_reg_addr(tokens[4], index) < 0)
+          fail($sformatf(
+               "actions.txt: register %s[%0d] unknown to the register header", tokens[4], index));
+        else begin
+          reg_read(tokens[4], index, value);
+          reg_read("TIME", 0, time_now);
+          note($sformatf("read: %s[%0d] = %h at TIME %0d after %0d markers, %0d completions",
+                         tokens[4], index, value, time_now, markers[0], completed_total));
+        end
+      end else if (tokens[3] == "U" && tokens.size() == 7 && $sscanf(
+              {tokens[5], " ", tokens[6]}, "%h %h", index, value
+          ) == 2) begin
+        longint start;
+        logic [31:0] status;
+        start = tb_cycle;
+        if (mh_reg_addr(tokens[4], index) < 0)
+          fail($sformatf(
+               "actions.txt: register %s[%0d] unknown to the register header", tokens[4], index));
+        else
+          forever begin
+            reg_read(tokens[4], index, status);
+            if ((status & value) == 0) break;
+            if (tb_cycle - start > AXIL_TIMEOUT) begin
+              fail($sformatf("%s[%0d] & %h still set after %0d cycles", tokens[4], index, value,
+                             AXIL_TIMEOUT));
+              break;
+            end
+          end
       end else if (tokens[3] == "P" && tokens.size() == 5) begin
         if (!parse_dec(tokens[4], pause)) begin
           fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
@@ -949,7 +1171,7 @@ module tb_mh_bdm;
     ring_size = 1 << desc_log2;
     foreach (descs[line]) begin
       if (posted.exists(line)) continue;
-      while (completed_total < descs[line].after_cpl || markers[0] < descs[line].after_sf)
+      while (!cpl_reached(descs[line].after_cpl) || markers[0] < descs[line].after_sf)
       repeat (16) @(posedge clk);
 
       // room in the ring, and descriptor indices stay unique among jobs in flight
@@ -968,6 +1190,7 @@ module tb_mh_bdm;
       if (descs[line].deadline_rel != 0) begin
         reg_read("TIME", 0, value);
         beat = beat_field_set(beat, "DESC_DEADLINE", value + 32'(descs[line].deadline_rel));
+        deadline_cycle[line] = tb_cycle + descs[line].deadline_rel;
       end
       u_dram.poke_beat(desc_base + AXI_ADDR_W'(mh_ring_slot(desc_prod, desc_log2) * RING_ENTRY),
                        beat);
@@ -988,11 +1211,25 @@ module tb_mh_bdm;
 
       desc_prod = (desc_prod + 1) & mh_ring_index_mask(desc_log2);
       reg_write("DESC_PROD", 0, desc_prod);
+      post_cycle[line] = tb_cycle;
     end
   endtask
 
   function automatic bit killed_early(input int status);
     return status != mh_const("ST_OK") && status != mh_const("ST_CRC_FAIL");
+  endfunction
+
+  // output bytes as the block wrote them, for a model that takes them further
+  function automatic void dump_output(input int line, input logic [AXI_ADDR_W-1:0] addr,
+                                      input int count);
+    int fd;
+    fd = $fopen($sformatf("%s/out%0d.txt", dump_dir, line), "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s/out%0d.txt", dump_dir, line));
+      return;
+    end
+    for (int b = 0; b < count; b++) $fwrite(fd, "%02h\n", u_dram.peek_byte(addr + AXI_ADDR_W'(b)));
+    $fclose(fd);
   endfunction
 
   function automatic void check_completion(input logic [255:0] cpl, input int entry,
@@ -1130,6 +1367,7 @@ module tb_mh_bdm;
     // decoded bytes
     if (e.out_bytes > 0) begin
       out_addr = {beat_field(desc, "DESC_OUT_ADDR_HI") [7:0], beat_field(desc, "DESC_OUT_ADDR_LO")};
+      if (dump_dir != "") dump_output(line, out_addr, e.out_bytes);
       mismatches = 0;
       first_bad = -1;
       for (int b = 0; b < out_bytes[line].size(); b++)
@@ -1155,6 +1393,143 @@ module tb_mh_bdm;
         break;
       end
     end
+
+    if (iter_expect.exists(line) && status == e.status && !killed_early(status) &&
+        int'(beat_field(cpl, "CPL_MAX_ITER")) != iter_expect[line])
+      fail($sformatf(
+           "%s: MAX_ITER %0d, expected %0d", who, beat_field(cpl, "CPL_MAX_ITER"), iter_expect[line]
+           ));
+    if (est_expect.exists(line) && status == e.status && !killed_early(status)) begin
+      int noise;
+      int timing;
+      noise  = int'(beat_field(cpl, "CPL_NOISE_VAR"));
+      timing = int'($signed(16'(beat_field(cpl, "CPL_TIMING_OFFSET"))));
+      if (noise < est_expect[line][0] - est_expect[line][1] ||
+          noise > est_expect[line][0] + est_expect[line][1])
+        fail($sformatf("%s: NOISE_VAR %0d, the model gives %0d +- %0d", who, noise,
+                       est_expect[line][0], est_expect[line][1]));
+      if (timing < est_expect[line][2] - est_expect[line][3] ||
+          timing > est_expect[line][2] + est_expect[line][3])
+        fail($sformatf("%s: TIMING_OFFSET %0d, the model gives %0d +- %0d", who, timing,
+                       est_expect[line][2], est_expect[line][3]));
+    end
+    check_against_reference(cpl, desc, line, entry, who);
+  endfunction
+
+  // the completion against the run without the fault, and the recovery time of a faulted job
+  function automatic void check_against_reference(input logic [255:0] cpl, input logic [255:0] desc,
+                                                  input int line, input int entry,
+                                                  input string who);
+    record_t r;
+    record_t q;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    longint event_cycle;
+    longint figure;
+    string kind;
+    string source;
+    r.status = int'(beat_field(cpl, "CPL_STATUS"));
+    r.flags = beat_field(cpl, "CPL_FLAGS");
+    r.cb_crc_ok = beat_field(cpl, "CPL_CB_CRC_OK");
+    r.num_cb = int'(beat_field(cpl, "CPL_NUM_CB"));
+    r.max_iter = int'(beat_field(cpl, "CPL_MAX_ITER"));
+    r.estimates = cpl[32*5+:32];
+    r.written = u_dram.last_write_cycle(cpl_base + AXI_ADDR_W'(entry * RING_ENTRY));
+    r.out_hash = '0;
+    r.harq_hash = '0;
+
+    // memory contents are hashed only when a run without the fault takes part
+    if (have_ref || dump_fd != 0) begin
+      out_addr = {beat_field(desc, "DESC_OUT_ADDR_HI") [7:0], beat_field(desc, "DESC_OUT_ADDR_LO")};
+      r.out_hash = hash_bytes(out_addr, int'(beat_field(desc, "DESC_TB_SIZE")) / 8,
+                              64'hCBF29CE484222325);
+      r.harq_hash = 64'hCBF29CE484222325;
+      if (harq_addr.exists(line))
+        foreach (harq_addr[line][i])
+        r.harq_hash = hash_bytes(harq_addr[line][i], harq_beats[line][i] * 32, r.harq_hash);
+    end
+    if (r.written < 0) fail($sformatf("%s: no write of completion ring entry %0d seen", who, entry));
+    if (dump_fd != 0)
+      $fdisplay(dump_fd, "%0d %0d %h %h %0d %0d %h %0d %h %h", line, r.status, r.flags, r.cb_crc_ok,
+                r.num_cb, r.max_iter, r.estimates, r.written, r.out_hash, r.harq_hash);
+
+    kind = events.exists(line) ? events[line].kind : "";
+    if (have_ref && kind == "") begin
+      if (!ref_records.exists(line))
+        fail($sformatf("%s: no completion in the run without the fault", who));
+      else begin
+        q = ref_records[line];
+        if (r.status != q.status || r.flags != q.flags || r.cb_crc_ok != q.cb_crc_ok ||
+            r.num_cb != q.num_cb || r.max_iter != q.max_iter || r.estimates != q.estimates)
+          fail($sformatf(
+               "%s: completion differs from the run without the fault (status %0d/%0d flags %h/%h crc_ok %h/%h iter %0d/%0d estimates %h/%h)",
+               who, r.status, q.status, r.flags, q.flags, r.cb_crc_ok, q.cb_crc_ok, r.max_iter,
+               q.max_iter, r.estimates, q.estimates));
+        if (r.out_hash != q.out_hash)
+          fail($sformatf("%s: output bytes differ from the run without the fault", who));
+        if (r.harq_hash != q.harq_hash)
+          fail($sformatf("%s: HARQ buffer differs from the run without the fault", who));
+      end
+    end
+    if (kind == "" || kind == "dependent") return;
+
+    // recovery time
+    event_cycle = -1;
+    source = kind;
+    if (kind == "bus") event_cycle = u_dram.last_error(r.written);
+    else if (kind == "abort")
+      event_cycle = abort_cycle[int'(beat_field(desc, "DESC_CARRIER"))];
+    else if (kind == "late") begin
+      if (deadline_cycle.exists(line) && deadline_cycle[line] < r.written) begin
+        event_cycle = deadline_cycle[line];
+        source = "deadline";
+      end else begin
+        event_cycle = post_cycle[line];
+        source = "post";
+        // a subframe becomes too old when the first symbol of a newer one is stored, which
+        // the ports show only as the arrival of that symbol's last sample
+        foreach (marker_cycles[int'(beat_field(desc, "DESC_CARRIER"))][i]) begin
+          longint stored;
+          stored = marker_cycles[int'(beat_field(desc, "DESC_CARRIER"))][i] +
+              longint'(sample_period) * (160 + 2048);
+          if (stored < r.written && stored > event_cycle) begin
+            event_cycle = stored;
+            source = "first symbol after a marker";
+          end
+        end
+      end
+    end else if (kind == "arm" || kind == "watchdog") begin
+      if (harq_addr.exists(line)) event_cycle = u_dram.first_request(harq_addr[line][0], post_cycle[line]);
+      if (event_cycle >= 0 && kind == "watchdog") event_cycle += longint'(watchdog_cycles);
+      else if (event_cycle >= 0) source = "first HARQ request";
+      else if (kind == "arm") begin
+        event_cycle = arm_cycle;
+        source = "PARITY_INJECT write";
+      end
+    end else if (kind == "delay") begin
+      if (!have_ref) fail($sformatf("%s: no run without the fault to measure the delay", who));
+      else if (!ref_records.exists(line))
+        fail($sformatf("%s: no completion in the run without the fault", who));
+      else event_cycle = ref_records[line].written;
+      source = "the run without the fault";
+    end
+    if (event_cycle < 0) begin
+      fail($sformatf("%s: no %s event seen for the recovery time", who, kind));
+      return;
+    end
+    figure = r.written - event_cycle;
+
+    // that arrival precedes the store by the FFT's read and pipeline, so the figure is shown only
+    if (source == "first symbol after a marker") begin
+      note($sformatf("%s: completion %0d cycles after the arrival of the first symbol that made its subframe old (includes the FFT latency, not checked)",
+                     who, figure));
+      return;
+    end
+    recovery_count++;
+    if (recovery_count == 1 || figure > recovery_worst) recovery_worst = figure;
+    note($sformatf("%s: recovery %0d cycles (%s, from %s)", who, figure, kind, source));
+    if (figure > RECOVERY_LIMIT)
+      fail($sformatf("%s: completion written %0d cycles after its %s event, above %0d", who,
+                     figure, kind, RECOVERY_LIMIT));
   endfunction
 
   // completions after the interrupt, or by polling CPL_PROD
@@ -1172,6 +1547,7 @@ module tb_mh_bdm;
       end
 
       reg_read("IRQ_STATUS", 0, irq_status);
+      irq_seen |= irq_status;
       if ((irq_status & irq_enable_mask) != 0) begin
         repeat (2) @(posedge clk);
         if (!blk.irq)
@@ -1196,7 +1572,7 @@ module tb_mh_bdm;
       if (((int'(prod) - cpl_cons) & mh_ring_index_mask(cpl_log2)) > (1 << cpl_log2))
         fail($sformatf("CPL_PROD %h more than the ring ahead of CPL_CONS %h", prod, cpl_cons));
       found = 0;
-      while (cpl_cons != int'(prod) && fail_count == 0) begin
+      while (cpl_cons != int'(prod) && (fail_count == 0 || keep_going)) begin
         logic [AXI_ADDR_W-1:0] entry_addr;
         entry_addr = cpl_base + AXI_ADDR_W'(mh_ring_slot(cpl_cons, cpl_log2) * RING_ENTRY);
         check_completion(u_dram.peek_beat(entry_addr), mh_ring_slot(cpl_cons, cpl_log2), time_now);
@@ -1206,7 +1582,7 @@ module tb_mh_bdm;
       end
       if (found > 0) reg_write("CPL_CONS", 0, cpl_cons);
       check_cpl_irq = found > 0 && mh_field_get("IRQ_CPL", irq_status) == 0;
-      if (fail_count > 0) return;
+      if (fail_count > 0 && !keep_going) return;
     end
   endtask
 
@@ -1363,6 +1739,11 @@ module tb_mh_bdm;
     reg_read("STAT_CRC_FAIL", 0, value);
     if (int'(value) != epoch_crc_fail)
       fail($sformatf("STAT_CRC_FAIL %0d for %0d CRC_FAIL completions", value, epoch_crc_fail));
+    foreach (stat_expect[name]) begin
+      reg_read(name, 0, value);
+      if (int'(value) != stat_expect[name])
+        fail($sformatf("%s %0d, the model expects %0d", name, value, stat_expect[name]));
+    end
     reg_read("STAT_KILLED", 0, value);
     note($sformatf("STAT_KILLED %0d", value));
     reg_read("STAT_CB", 0, value);
@@ -1370,7 +1751,19 @@ module tb_mh_bdm;
     for (int c = 0; c < N_CARRIERS; c++) begin
       reg_read("CAR_STATUS", c, value);
       if (value != 0) note($sformatf("CAR_STATUS[%0d] %h", c, value));
+      if (car_status_mask.exists(c) && (value & car_status_mask[c]) != car_status_value[c])
+        fail($sformatf("CAR_STATUS[%0d] %h, expected %h under mask %h", c, value,
+                       car_status_value[c], car_status_mask[c]));
     end
+    reg_read("IRQ_STATUS", 0, value);
+    irq_seen |= value;
+    note($sformatf("interrupt causes seen %h", irq_seen));
+    if (irq_check && (irq_seen & irq_check_mask) != irq_check_value)
+      fail($sformatf("interrupt causes seen %h, expected %h under mask %h", irq_seen,
+                     irq_check_value, irq_check_mask));
+    if (recovery_count > 0)
+      note($sformatf("recovery worst %0d cycles over %0d faulted jobs (limit %0d)", recovery_worst,
+                     recovery_count, RECOVERY_LIMIT));
 
     repeat (dram_latency + 64) @(posedge clk);
     if (!u_dram.idle())
@@ -1405,6 +1798,7 @@ module tb_mh_bdm;
         u_dram.stat_write_errors);
     $display("DRAM: at most %0d reads outstanding, %0d transactions flushed by reset",
              u_dram.stat_max_reads, u_dram.stat_flushed);
+    if (dump_fd != 0) $fclose(dump_fd);
     if (fail_count == 0 && completed_total == expected_total && descs.size() > 0) begin
       $display("TEST PASSED");
     end else begin
@@ -1434,7 +1828,7 @@ module tb_mh_bdm;
   end
 
   initial begin
-    wait (fail_count > 0);
+    wait (fail_count > 0 && !keep_going);
     repeat (50) @(posedge clk);
     finish_test("stopped after a failure");
   end
@@ -1466,6 +1860,13 @@ module tb_mh_bdm;
     if ($value$plusargs("reset_at=%d", value)) reset_at = value;
     if ($test$plusargs("reset_when_busy")) reset_when_busy = 1'b1;
     if ($value$plusargs("poll=%d", value)) poll_interval = value;
+    if ($value$plusargs("ref=%s", where)) load_reference(where);
+    if ($value$plusargs("ref_dump=%s", where)) begin
+      dump_fd = $fopen(where, "w");
+      if (dump_fd == 0) fail($sformatf("cannot write %s", where));
+    end
+    void'($value$plusargs("dump=%s", dump_dir));
+    keep_going = $test$plusargs("keep_going");
     if (sample_period < 1) sample_period = 1;
     u_dram.latency = dram_latency;
     u_dram.backpressure = backpressure;

@@ -1,6 +1,9 @@
 TOP_BUILD := $(BUILD)/top
 TOP_OBJ := $(TOP_BUILD)/obj
 TOP_BIN := $(TOP_OBJ)/Vtb_mh_bdm
+TOP_REDUCED_OBJ := $(TOP_BUILD)/obj_reduced
+TOP_REDUCED_BIN := $(TOP_REDUCED_OBJ)/Vtb_mh_bdm
+TOP_REDUCED_PARAMS := -GENABLE_256QAM=0 -GENABLE_ENC=0
 TOP_SOURCES := dv/top/mh_tb_pkg.sv dv/top/mh_tb_dram.sv dv/top/mh_tb_axi_check.sv \
   dv/top/mh_tb_standin.sv dv/top/tb_mh_bdm.sv
 TOP_DPI := dv/top/mh_regs_dpi.c
@@ -11,6 +14,11 @@ TOP_NAME = $(or $(NAME),$(T))
 TOP_LINE = $(shell awk '!/^\#/ && $$1 == "$(TOP_NAME)"' dv/top/tests.txt)
 TOP_CASE = $(if $(NAME),$(T),$(or $(word 2,$(TOP_LINE)),$(T)))
 TOP_ARGS = $(if $(NAME),,$(wordlist 3,99,$(TOP_LINE)))
+
+# a build=reduced word among the arguments runs the case on the build without 256QAM and encoder
+TOP_VARIANT = $(patsubst build=%,%,$(filter build=%,$(TOP_ARGS) $(PLUSARGS)))
+TOP_SIM = $(if $(filter reduced,$(TOP_VARIANT)),$(TOP_REDUCED_BIN),$(TOP_BIN))
+TOP_SIM_ARGS = $(filter-out build=%,$(TOP_ARGS) $(PLUSARGS))
 TOP_DIR = $(TOP_BUILD)/$(TOP_NAME)
 TOP_TESTS = $(shell awk '!/^\#/ && NF { print $$1 }' dv/top/tests.txt)
 
@@ -19,7 +27,7 @@ TOP_FAULTS := 1:crosses~4~KB 2:output~bytes~differ 3:matches~no~descriptor 4:WLA
   5:o_car_tready 6:NUM_CB 7:before~INIT_DONE 8:W~dropped~or~changed 9:watchdog \
   10:not~written~before~CPL_PROD 11:high~while~i_rst_n~is~low
 
-.PHONY: top top_build top-build top_all top_selftest
+.PHONY: top top_build top-build top_build_default top_build_reduced top_all top_selftest
 
 $(TOP_BIN): $(TOP_SOURCES) $(TOP_DPI) sw/mh_bdm_regs.h $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
 	@mkdir -p $(TOP_BUILD)
@@ -27,17 +35,34 @@ $(TOP_BIN): $(TOP_SOURCES) $(TOP_DPI) sw/mh_bdm_regs.h $(wildcard rtl/*.f rtl/*/
 	  -CFLAGS -I$(abspath sw) --top-module tb_mh_bdm -Mdir $(TOP_OBJ) \
 	  > $(TOP_BUILD)/build.log 2>&1 || (tail -30 $(TOP_BUILD)/build.log; exit 1)
 
-top_build: $(TOP_BIN)
+$(TOP_REDUCED_BIN): $(TOP_SOURCES) $(TOP_DPI) sw/mh_bdm_regs.h $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR) $(VFLAGS) -f rtl/mh.f $(TOP_SOURCES) $(abspath $(TOP_DPI)) $(TOP_REDUCED_PARAMS) \
+	  -CFLAGS -I$(abspath sw) --top-module tb_mh_bdm -Mdir $(TOP_REDUCED_OBJ) \
+	  > $(TOP_BUILD)/build_reduced.log 2>&1 || (tail -30 $(TOP_BUILD)/build_reduced.log; exit 1)
+
+top_build: $(TOP_BIN) $(TOP_REDUCED_BIN)
+
+top_build_default: $(TOP_BIN)
+
+top_build_reduced: $(TOP_REDUCED_BIN)
 
 # no recipe here, so that the including Makefile can give one
-top-build: $(TOP_BIN)
+top-build: $(TOP_BIN) $(TOP_REDUCED_BIN)
 
-# one test: the model writes the case, the testbench runs it
-top: $(TOP_BIN)
+# one test: the model writes the case, the testbench runs it; a case with a ref folder first
+# runs that case without its fault, and the faulted run compares the other jobs against it
+top: $(TOP_SIM)
 	@test -n "$(NAME)$(TOP_LINE)" || (echo "test $(T) is not in dv/top/tests.txt"; exit 1)
 	@rm -rf $(TOP_DIR) && mkdir -p $(TOP_DIR)
-	$(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(TOP_DIR)/case
-	$(TOP_BIN) $(TOP_RUN_ARGS) +case=$(TOP_DIR)/case $(TOP_ARGS) $(PLUSARGS) \
+	MH_TOP_BIN=$(abspath $(TOP_SIM)) $(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(TOP_DIR)/case
+	@if [ -d $(TOP_DIR)/case/ref ]; then \
+	  $(TOP_SIM) $(TOP_RUN_ARGS) +case=$(TOP_DIR)/case/ref +ref_dump=$(TOP_DIR)/ref_dump.txt \
+	    $(TOP_SIM_ARGS) > $(TOP_DIR)/ref.log 2>&1; \
+	  if [ $$? != 0 ] || ! grep -q "^TEST PASSED" $(TOP_DIR)/ref.log; then \
+	    tail -20 $(TOP_DIR)/ref.log; echo "the run without the fault failed"; exit 1; fi; fi
+	$(TOP_SIM) $(TOP_RUN_ARGS) +case=$(TOP_DIR)/case $(TOP_SIM_ARGS) \
+	  $$(test -d $(TOP_DIR)/case/ref && echo +ref=$(TOP_DIR)/ref_dump.txt) \
 	  > $(TOP_DIR)/sim.log 2>&1; echo $$? > $(TOP_DIR)/exit_code
 	@tail -20 $(TOP_DIR)/sim.log
 	@test "$$(cat $(TOP_DIR)/exit_code)" = 0 && grep -q "^TEST PASSED" $(TOP_DIR)/sim.log && \

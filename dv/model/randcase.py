@@ -1,0 +1,721 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+import zlib
+from dataclasses import dataclass
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import air  # noqa: E402
+import coding  # noqa: E402
+import enccase  # noqa: E402
+import mkcase  # noqa: E402
+import rx  # noqa: E402
+
+SAMPLE_PERIOD = 5
+STREAM_SUBFRAMES = 5
+SUBFRAME_CYCLES = air.SUBFRAME_SAMPLES * SAMPLE_PERIOD
+LOAD = 0.6
+LEGAL_M = [m for m in range(1, 101) if air.is_legal_num_rb(m)]
+STORY_PROCS = 40
+PROCESSES = 64
+HARQ_BLOCKS = 8
+DESC_BASE = 0xF000000000
+CPL_BASE = 0xF000100000
+DESC_RING = 32
+CPL_RING = 8
+OP_ILLEGAL_VALUES = (0, 3, 7, 15)
+
+# logical time is counted in carrier-0 markers; subframe s is received between s + 1 and s + 2
+EARLIEST_DONE = 2.0
+LATEST_DONE = 2.0 + LOAD + 0.05
+ACTION_OFFSET = 1.0 / 3.0
+PASS_RATE = 0.7
+FAIL_RATE = 1.25
+
+
+class Replan(Exception):
+    pass
+
+
+@dataclass
+class Job:
+    kind: str
+    carrier: int
+    stream: int
+    post: int
+    desc: rx.Descriptor
+    dep: object = None
+    end: str = None
+    deadline_rel: int = mkcase.DEADLINE_REL
+    fetch_error_cb: int = None
+    write_error_cb: int = None
+    illegal: str = None
+    tb: np.ndarray = None
+    expect_pass: object = None
+    line: int = -1
+    entry: object = None
+    seq: int = 0
+    abort_time: float = 0.0
+
+    def acquire_time(self):
+        start = float(self.post)
+        if self.dep is not None:
+            start = max(start, self.dep.stream + LATEST_DONE)
+        return start + 0.01 + 1e-4 * self.seq
+
+    def release_time(self):
+        if self.end == "late_waiting":
+            return self.acquire_time() + 0.15
+        if self.end == "late_old":
+            return self.acquire_time() + 0.01
+        if self.end == "aborted":
+            return self.abort_time
+        return self.stream + LATEST_DONE
+
+
+def decode_cost(seg, iterations):
+    """Budget of the specified decoder: K/P + 2W + 32 cycles per half-iteration."""
+    return sum(2 * iterations * (k // mkcase.engine_count(k) + 96) + 300 for k in seg.sizes)
+
+
+def front_end_cost(num_rb, qm):
+    return 24 * num_rb + 300 + 72 * num_rb * max(2, qm)
+
+
+def coverage(k, e, rv):
+    return set(coding.selection_map(k, e, rv).tolist())
+
+
+def systematic_share(k, covered):
+    """Share of the d0 stream that a transmission carries.
+
+    A failing block needs most of it, because a decoder fed mostly parity can settle on the
+    all-zero word, which passes a CRC that starts from zero."""
+    return sum(1 for index in covered if index < k + 4) / float(k + 4)
+
+
+class Planner:
+    def __init__(self, name, seed, encode=False):
+        self.name = name
+        self.seed = seed
+        self.encode = encode
+        self.rng = np.random.default_rng(zlib.crc32(("%s/%d" % (name, seed)).encode()))
+        self.b = mkcase.CaseBuilder(name, seed)
+        config = self.b.config
+        config.harq_stride = HARQ_BLOCKS * rx.CB_BYTES
+        config.harq_size = PROCESSES * config.harq_stride
+        config.iterations = int(self.rng.choice([4, 5, 6, 8]))
+        self.jobs = []
+        self.actions = []
+        self.cost = {s: 0 for s in range(STREAM_SUBFRAMES + 2)}
+        self.free_rb = {}
+        self.spare = list(range(STORY_PROCS, PROCESSES))
+        self.abort = None
+        self.read_errors = []
+        self.write_errors = []
+
+        # carriers: own subframe numbers, offset, delay and SNR
+        for carrier in range(4):
+            first = int(self.rng.choice([int(self.rng.integers(0, 1024)), 1022]))
+            channel = mkcase.default_channel(seed * 7 + carrier,
+                                             snr_db=float(self.rng.uniform(30.0, 34.0)),
+                                             cfo_hz=float(self.rng.uniform(-2000.0, 2000.0)),
+                                             delay=int(self.rng.integers(0, 6)))
+            self.b.add_carrier(carrier, first, STREAM_SUBFRAMES, channel)
+            for s in range(STREAM_SUBFRAMES):
+                self.free_rb[(carrier, s)] = [(0, 100)]
+        self.b.params["SAMPLE_PERIOD"] = SAMPLE_PERIOD
+        self.b.params["BACKPRESSURE"] = int(self.rng.choice([30, 50] if encode else [0, 10, 30, 50]))
+        self.b.params["DRAM_LATENCY"] = int(self.rng.choice([40, 120, 200, 300]))
+
+    # resources
+
+    def allocate(self, carrier, stream, num_rb):
+        gaps = self.free_rb[(carrier, stream)]
+        fitting = [g for g in gaps if g[1] - g[0] >= num_rb]
+        if not fitting:
+            return None
+        low, high = fitting[int(self.rng.integers(len(fitting)))]
+        start = low + int(self.rng.integers(0, high - low - num_rb + 1))
+        gaps.remove((low, high))
+        for piece in ((low, start), (start + num_rb, high)):
+            if piece[1] > piece[0]:
+                gaps.append(piece)
+        return start
+
+    def root(self, num_rb):
+        n_zc = air.largest_prime_below(12 * num_rb)
+        return int(self.rng.integers(1, n_zc))
+
+    def add(self, job):
+        job.seq = len(self.jobs)
+        self.jobs.append(job)
+        return job
+
+    # one decode transmission of a given transport block size
+
+    def shape(self, tb_size, rate_class, stream, carrier=None, coverage_before=None, rv=None):
+        """Modulation, M and RV for a transmission in the wanted rate class, or None."""
+        seg = coding.segment(tb_size, 2, 1)
+        for _ in range(60):
+            modulation = int(self.rng.integers(0, 4))
+            qm = coding.QM[modulation]
+            num_rb = int(self.rng.choice(LEGAL_M))
+            tx_rv = int(self.rng.integers(0, 4)) if rv is None else rv
+            if rate_class == "fail":
+                # few symbols, and the systematic part first
+                fitting = [m for m in LEGAL_M if 144 * m * qm * FAIL_RATE <= tb_size + 24]
+                if not fitting:
+                    continue
+                num_rb = int(self.rng.choice(fitting))
+                tx_rv = 0 if rv is None else rv
+            seg = coding.segment(tb_size, qm, num_rb)
+            if seg.num_cb > HARQ_BLOCKS:
+                return None
+            if any(e > 96 * (k + 4) for e, k in zip(seg.e, seg.sizes)):
+                continue
+            rates = []
+            systematic = []
+            for r, k in enumerate(seg.sizes):
+                covered = coverage(k, seg.e[r], tx_rv)
+                if coverage_before is not None:
+                    covered |= coverage_before[r]
+                rates.append(k / float(len(covered)))
+                systematic.append(systematic_share(k, covered))
+            limit = PASS_RATE - (0.05 if modulation == 3 else 0.0)
+            if rate_class == "pass" and max(rates) > limit:
+                continue
+            if rate_class == "fail" and (min(rates) < FAIL_RATE or min(systematic) < 0.5):
+                continue
+            iterations = self.b.config.iterations if rate_class == "fail" else 2
+            cost = front_end_cost(num_rb, qm) + decode_cost(seg, iterations)
+            carriers = [carrier] if carrier is not None else list(self.rng.permutation(4))
+            for c in carriers:
+                if self.cost[stream] + cost > LOAD * SUBFRAME_CYCLES:
+                    break
+                start = self.allocate(int(c), stream, num_rb)
+                if start is None:
+                    continue
+                self.cost[stream] += cost
+                return dict(carrier=int(c), modulation=modulation, num_rb=num_rb, rb_start=start,
+                            rv=tx_rv)
+        return None
+
+    def decode_job(self, proc, ndi, tb_size, stream, rate_class, dep=None, tb=None,
+                   coverage_before=None, carrier=None):
+        layout = self.shape(tb_size, rate_class, stream, carrier, coverage_before)
+        if layout is None:
+            return None
+        desc = rx.Descriptor(carrier=layout["carrier"], modulation=layout["modulation"],
+                             rv=layout["rv"], ndi=ndi, harq_proc=proc,
+                             seed_idx=int(self.rng.integers(0, 16)), rb_start=layout["rb_start"],
+                             num_rb=layout["num_rb"], zc_root=self.root(layout["num_rb"]),
+                             n_cs=int(self.rng.integers(0, 12)), tb_size=tb_size)
+        if tb is None:
+            tb = self.rng.integers(0, 2, tb_size, dtype=np.uint8)
+        job = Job("decode", layout["carrier"], stream, stream, desc, dep=dep, tb=tb,
+                  expect_pass=rate_class == "pass")
+        return self.add(job)
+
+    def tb_size(self, low=40, high=4000):
+        bits = int(np.exp(self.rng.uniform(np.log(low), np.log(high))))
+        return max(8, bits // 8 * 8)
+
+    def job_coverage(self, job):
+        seg = coding.segment(job.desc.tb_size, job.desc.qm, job.desc.num_rb)
+        return [coverage(k, seg.e[r], job.desc.rv) for r, k in enumerate(seg.sizes)]
+
+    # process stories
+
+    def story_kind(self):
+        return str(self.rng.choice(["single", "large", "retx", "flush", "disable", "newdata",
+                                    "busy", "stale_size", "write_error", "output_error", "late"],
+                                   p=[0.12, 0.1, 0.25, 0.08, 0.08, 0.09, 0.08, 0.05, 0.05, 0.05,
+                                      0.05]))
+
+    def story(self, proc, kind):
+        ndi = int(self.rng.integers(0, 2))
+        first_stream = int(self.rng.integers(1, STREAM_SUBFRAMES))
+        later = first_stream + 2 + int(self.rng.integers(0, 2))
+        needs_second = kind in ("retx", "flush", "disable", "newdata", "stale_size")
+        if needs_second and later >= STREAM_SUBFRAMES:
+            first_stream = int(self.rng.integers(1, STREAM_SUBFRAMES - 2))
+            later = first_stream + 2
+
+        if kind == "retx":
+            tb_size = self.tb_size(400, 8000)
+            first = self.decode_job(proc, ndi, tb_size, first_stream, "fail")
+            if first is None:
+                return
+            before = self.job_coverage(first)
+            second_class = "pass"
+            if self.rng.random() < 0.3:
+                first.write_error_cb = int(self.rng.integers(0, len(before)))
+                before = None
+            second = self.decode_job(proc, ndi, tb_size, later, second_class, dep=first, tb=first.tb,
+                                     coverage_before=before)
+            if second is None:
+                return
+            if before is not None and self.rng.random() < 0.4:
+                # blocks from the failed fetch on decode alone, so each must be clear of the threshold
+                failed = int(self.rng.integers(0, len(before)))
+                if all(rate <= PASS_RATE or (rate >= FAIL_RATE and share >= 0.5)
+                       for rate, share in self.alone_rates(second)[failed:]):
+                    second.fetch_error_cb = failed
+                    second.expect_pass = None
+            return
+
+        first_class = "pass" if self.rng.random() < 0.8 or kind == "large" else "fail"
+        tb_size = self.tb_size() if first_class == "pass" else self.tb_size(400, 2500)
+        if kind == "large":
+            tb_size = self.tb_size(6200, 20000)
+        first = self.decode_job(proc, ndi, tb_size, first_stream, first_class)
+        if first is None:
+            return
+
+        if kind == "write_error":
+            first.write_error_cb = int(self.rng.integers(
+                0, coding.segment(tb_size, first.desc.qm, first.desc.num_rb).num_cb))
+        elif kind == "output_error":
+            first.end = "output_error"
+        elif kind == "late":
+            first.end = "late_waiting"
+            first.deadline_rel = 20000
+        elif kind == "busy":
+            busy_desc = rx.Descriptor(carrier=first.carrier, harq_proc=proc, ndi=ndi,
+                                      num_rb=2, rb_start=0, zc_root=5, tb_size=tb_size)
+            busy = Job("busy", first.carrier, first.stream, first.post, busy_desc)
+            self.add(busy)
+        elif kind in ("flush", "disable"):
+            command = mkcase.PROC_FLUSH if kind == "flush" else mkcase.PROC_DISABLE
+            self.actions.append((first_stream + 1 + ACTION_OFFSET, command, proc))
+            self.decode_job(proc, ndi, tb_size, later, "pass", dep=first)
+        elif kind == "newdata":
+            self.decode_job(proc, 1 - ndi, self.tb_size(), later, "pass", dep=first)
+        elif kind == "stale_size":
+            other = tb_size + 8 * int(self.rng.integers(1, 20))
+            desc = rx.Descriptor(carrier=first.carrier, harq_proc=proc, ndi=ndi, num_rb=4,
+                                 rb_start=0, zc_root=7, tb_size=other)
+            job = Job("illegal", first.carrier, later, later, desc, dep=first,
+                      illegal="tb size differs from the stored one")
+            self.add(job)
+
+    def alone_rates(self, job):
+        sizes = coding.segment(job.desc.tb_size, job.desc.qm, job.desc.num_rb).sizes
+        return [(k / float(len(covered)), systematic_share(k, covered))
+                for k, covered in zip(sizes, self.job_coverage(job))]
+
+    def disabled_story(self, proc):
+        """Disable while idle, one DISABLED job, enable, one NEW job."""
+        stream = int(self.rng.integers(2, STREAM_SUBFRAMES - 1))
+        self.actions.append((stream - 1 + ACTION_OFFSET, mkcase.PROC_DISABLE, proc))
+        ndi = int(self.rng.integers(0, 2))
+        job = self.decode_job(proc, ndi, self.tb_size(), stream, "pass")
+        if job is None:
+            return
+        if stream + 2 < STREAM_SUBFRAMES:
+            self.actions.append((stream + 1 + ACTION_OFFSET, mkcase.PROC_ENABLE, proc))
+            self.decode_job(proc, ndi, self.tb_size(), stream + 2, "pass", dep=job)
+
+    def late_old(self):
+        if not self.spare:
+            return
+        stream = int(self.rng.integers(1, STREAM_SUBFRAMES - 3 + 1))
+        proc = self.spare.pop()
+        num_rb = int(self.rng.choice(LEGAL_M[:12]))
+        carrier = int(self.rng.integers(0, 4))
+        start = self.allocate(carrier, stream, num_rb)
+        if start is None:
+            return
+        desc = rx.Descriptor(carrier=carrier, harq_proc=proc, num_rb=num_rb, rb_start=start,
+                             zc_root=self.root(num_rb), tb_size=self.tb_size(40, 400))
+        job = Job("decode", carrier, stream, stream + 4, desc, end="late_old")
+        job.tb = self.rng.integers(0, 2, desc.tb_size, dtype=np.uint8)
+        self.add(job)
+
+    def illegal(self):
+        if not self.spare:
+            return
+        proc = self.spare.pop()
+        stream = int(self.rng.integers(1, STREAM_SUBFRAMES))
+        carrier = int(self.rng.integers(0, 4))
+        fields = dict(carrier=carrier, harq_proc=proc, num_rb=4, rb_start=10, zc_root=7,
+                      tb_size=256)
+        reason = str(self.rng.choice(["opcode", "allocation", "allocation", "reference signal",
+                                      "reference signal", "tb size", "too many code blocks",
+                                      "repetition", "alignment", "harq region",
+                                      "harq region"]))
+        if reason == "opcode":
+            fields["opcode"] = int(self.rng.choice(OP_ILLEGAL_VALUES))
+        elif reason == "allocation":
+            if self.rng.random() < 0.5:
+                fields["num_rb"] = int(self.rng.choice([7, 11, 13, 14, 21, 99, 101, 0]))
+            else:
+                fields["num_rb"] = 10
+                fields["rb_start"] = int(self.rng.integers(91, 100))
+        elif reason == "reference signal":
+            choice = int(self.rng.integers(0, 3))
+            if choice == 0:
+                fields["zc_root"] = 0
+            elif choice == 1:
+                fields["zc_root"] = air.largest_prime_below(48) + int(self.rng.integers(0, 100))
+            else:
+                fields["n_cs"] = int(self.rng.integers(12, 16))
+        elif reason == "tb size":
+            fields["tb_size"] = int(self.rng.choice([0, 4, 68, 1001]))
+        elif reason == "too many code blocks":
+            fields.update(tb_size=200000, num_rb=100, rb_start=0, modulation=3)
+        elif reason == "repetition":
+            fields.update(tb_size=16, num_rb=15, rb_start=0)
+        elif reason == "alignment":
+            fields["out_addr"] = mkcase.OUT_BASE + 0x10 * int(self.rng.integers(1, 2))
+        elif reason == "harq region":
+            if self.rng.random() < 0.5:
+                fields["harq_proc"] = PROCESSES + int(self.rng.integers(0, 1900))
+            else:
+                fields.update(tb_size=60000, num_rb=100, rb_start=0, modulation=2)
+        desc = rx.Descriptor(**fields)
+        self.add(Job("illegal", carrier, stream, stream, desc, illegal=reason))
+
+    def desc_error(self):
+        if not self.spare:
+            return
+        desc = rx.Descriptor(carrier=int(self.rng.integers(0, 4)), harq_proc=self.spare.pop(),
+                             num_rb=4, rb_start=0, zc_root=7, tb_size=512)
+        self.add(Job("desc_error", desc.carrier, 1, 1, desc))
+
+    def encode_job(self):
+        stream = int(self.rng.integers(1, STREAM_SUBFRAMES))
+        carrier = int(self.rng.integers(0, 4))
+        for _ in range(40):
+            modulation = int(self.rng.integers(0, 4))
+            num_rb = int(self.rng.choice(LEGAL_M))
+            tb_size = self.tb_size(40, 20000)
+            seg = coding.segment(tb_size, coding.QM[modulation], num_rb)
+            if seg.num_cb > HARQ_BLOCKS or any(e > 96 * (k + 4) for e, k in zip(seg.e, seg.sizes)):
+                continue
+            if not self.spare:
+                return None
+            proc = self.spare.pop()
+            desc = rx.Descriptor(opcode=rx.OP_ENCODE, carrier=carrier, modulation=modulation,
+                                 rv=int(self.rng.integers(0, 4)), harq_proc=proc, num_rb=num_rb,
+                                 rb_start=int(self.rng.integers(0, 101 - num_rb)),
+                                 zc_root=self.root(num_rb), tb_size=tb_size)
+            job = Job("encode", carrier, stream, stream, desc)
+            job.tb = self.rng.integers(0, 2, tb_size, dtype=np.uint8)
+            roll = self.rng.random()
+            if roll < 0.1:
+                job.end = "input_error"
+            elif roll < 0.2:
+                job.end = "output_error"
+            return self.add(job)
+        return None
+
+    def plan_abort(self):
+        """Carrier abort a third into a subframe, on a carrier with a quiet subframe before."""
+        marker = int(self.rng.integers(2, STREAM_SUBFRAMES))
+        carrier = int(self.rng.integers(0, 4))
+        self.abort = (carrier, marker + ACTION_OFFSET, marker)
+
+    def apply_abort(self):
+        if self.abort is None:
+            return
+        carrier, at, marker = self.abort
+        keep = []
+        for job in self.jobs:
+            if job.carrier != carrier or job.kind == "illegal" or job.kind == "desc_error":
+                keep.append(job)
+                continue
+            if job.kind == "encode" or job.kind == "busy":
+                if marker - 2 <= job.post <= marker:
+                    continue
+                keep.append(job)
+                continue
+            if job.stream == marker - 2 or (job.dep is not None and job.post <= marker):
+                continue
+            keep.append(job)
+        dropped = set(id(job) for job in self.jobs) - set(id(job) for job in keep)
+        keep = [job for job in keep if job.dep is None or id(job.dep) not in dropped]
+        self.jobs = keep
+        for job in self.jobs:
+            if (job.carrier == carrier and job.kind == "decode"
+                    and job.end in (None, "output_error")
+                    and job.post <= marker and job.stream + EARLIEST_DONE > at):
+                job.end = "aborted"
+                job.abort_time = at
+                job.write_error_cb = None
+                job.fetch_error_cb = None
+        aborted = set(id(job) for job in self.jobs if job.end == "aborted")
+        self.jobs = [job for job in self.jobs if job.dep is None or id(job.dep) not in aborted]
+
+    # whole plan
+
+    def plan(self):
+        procs = list(self.rng.permutation(STORY_PROCS))
+        stories = int(self.rng.integers(30, 38))
+        kinds = sorted((self.story_kind() for _ in range(stories)), key=lambda kind: kind != "retx")
+        for proc, kind in zip(procs, kinds):
+            self.story(int(proc), kind)
+        for proc in procs[stories:stories + 2]:
+            if self.rng.random() < 0.6:
+                self.disabled_story(int(proc))
+        for _ in range(int(self.rng.integers(2, 5))):
+            self.illegal()
+        for _ in range(int(self.rng.integers(0, 3))):
+            self.desc_error()
+        if self.rng.random() < 0.5:
+            self.late_old()
+        if self.encode:
+            for _ in range(int(self.rng.integers(6, 11))):
+                self.encode_job()
+        if self.rng.random() < 0.5:
+            self.plan_abort()
+            self.apply_abort()
+
+        # jobs whose predecessor was dropped go too
+        names = set(id(job) for job in self.jobs)
+        self.jobs = [job for job in self.jobs if job.dep is None or id(job.dep) in names]
+        self.jobs.sort(key=lambda job: (job.post, job.dep is not None, job.seq))
+        for line, job in enumerate(self.jobs):
+            job.line = line
+        for job in self.jobs:
+            if job.kind == "desc_error" and job.line >= DESC_RING:
+                job.kind = "dropped"
+        self.jobs = [job for job in self.jobs if job.kind != "dropped"]
+        for line, job in enumerate(self.jobs):
+            job.line = line
+
+        # a host command must land between the acquires around it on its process
+        for at, command, proc in self.actions:
+            for job in self.jobs:
+                if job.desc.harq_proc != proc or job.kind not in ("decode",):
+                    continue
+                acquire = job.acquire_time()
+                if abs(acquire - at) < 0.2:
+                    raise Replan("command at %.2f meets an acquire at %.2f" % (at, acquire))
+
+    # files
+
+    def build(self):
+        b = self.b
+        for job in self.jobs:
+            after_cpl = -(job.dep.line + 1) if job.dep is not None else 0
+            stream_index = job.stream
+            entry = b.post(job.desc, after_cpl=after_cpl, after_sf=job.post,
+                           stream_index=stream_index)
+            entry.deadline_rel = job.deadline_rel
+            job.entry = entry
+            if job.kind == "encode":
+                job.desc.in_addr = enccase.IN_BASE + mkcase.OUT_STRIDE * job.line
+            if job.kind == "decode":
+                b.transmit(entry, job.tb)
+        b.render()
+
+        # errors at fixed addresses, each answering the first burst that covers it
+        for job in self.jobs:
+            desc = job.desc
+            if job.kind == "desc_error":
+                self.read_errors.append((DESC_BASE + 32 * (job.line % DESC_RING), 1))
+            if job.end == "output_error":
+                self.write_errors.append((desc.out_addr, 1))
+            if job.end == "input_error":
+                self.read_errors.append((desc.in_addr, 1))
+            if job.fetch_error_cb is not None:
+                self.read_errors.append((rx.harq_address(b.config, desc.harq_proc,
+                                                         job.fetch_error_cb), 1))
+            if job.write_error_cb is not None:
+                self.write_errors.append((rx.harq_address(b.config, desc.harq_proc,
+                                                          job.write_error_cb), 1))
+        slot = int(self.rng.integers(0, CPL_RING))
+        if self.rng.random() < 0.7:
+            self.write_errors.append((CPL_BASE + 32 * slot, int(self.rng.choice([1, 2, 5]))))
+
+        self.evaluate()
+        b.error_lines = (["ERR_READ_ADDR %x %d" % pair for pair in self.read_errors]
+                         + ["ERR_WRITE_ADDR %x %d" % pair for pair in self.write_errors])
+        return b
+
+    # model, in the order of events on each process
+
+    def evaluate(self):
+        b = self.b
+        events = []
+        for job in self.jobs:
+            if job.kind in ("decode", "busy", "illegal", "desc_error"):
+                events.append((job.acquire_time(), 0, job.line, "acquire", job))
+            if job.kind == "decode":
+                events.append((job.release_time(), 2, job.line, "release", job))
+            if job.kind == "encode":
+                events.append((job.acquire_time(), 0, job.line, "encode", job))
+        for at, command, proc in self.actions:
+            events.append((at, 1, proc, "command", (command, proc)))
+        events.sort(key=lambda event: event[:3])
+        for _, _, _, what, item in events:
+            if what == "command":
+                command, proc = item
+                if command == mkcase.PROC_FLUSH:
+                    b.table.flush(proc)
+                elif command == mkcase.PROC_DISABLE:
+                    b.table.disable(proc)
+                else:
+                    b.table.enable(proc)
+            elif what == "acquire":
+                self.acquire(item)
+            elif what == "release":
+                self.release(item)
+            else:
+                self.expect_encode(item)
+        self.write_actions(events)
+
+    def write_actions(self, events):
+        timed = [(at, "PROC_CMD", 0, item[0] << 12 | item[1])
+                 for at, _, _, what, item in events if what == "command"]
+        if self.abort is not None:
+            carrier, at, _ = self.abort
+            timed.append((at, "CAR_CTRL", carrier, mkcase.CAR_CTRL_ENABLE | mkcase.CAR_CTRL_ABORT))
+        timed.sort()
+
+        # actions run one after the other, so a second one at the same marker needs no pause
+        done = -1.0
+        for at, name, index, value in timed:
+            marker = int(np.floor(at))
+            waited = max(done, float(marker))
+            pause = max(0, int((at - waited) * SUBFRAME_CYCLES))
+            self.b.action_pause(pause, after_sf=marker)
+            self.b.action_write(name, index, value)
+            if name == "PROC_CMD":
+                # a command written while the previous one is busy would be dropped
+                self.b.actions.append("0 0 0 U PROC_STATUS 0 1")
+            done = max(at, waited)
+
+    def acquire(self, job):
+        b = self.b
+        entry = job.entry
+        if job.kind == "desc_error":
+            entry.expect = (rx.DESC_ERROR, rx.FLAG_MASK, 0, 0, 0, 0)
+            return
+        if job.kind == "illegal":
+            b.expect_illegal(entry, job.illegal)
+            return
+        admitted = b.admit(entry)
+        if job.kind == "busy":
+            if admitted or entry.expect[0] != rx.PROCESS_BUSY:
+                raise AssertionError("%s: descriptor %d must meet a busy process"
+                                     % (self.name, job.line))
+            return
+        if not admitted:
+            raise AssertionError("%s: descriptor %d was not admitted: %r"
+                                 % (self.name, job.line, entry.expect))
+
+    def release(self, job):
+        b = self.b
+        entry = job.entry
+        if job.end in ("late_waiting", "late_old"):
+            b.kill(entry, rx.LATE)
+            return
+        if job.end == "aborted":
+            b.kill(entry, rx.ABORTED)
+            return
+        if job.end == "output_error":
+            b.kill(entry, rx.OUTPUT_ERROR)
+            return
+
+        desc = entry.desc
+        soft = b.receive(entry)
+        mode = entry.mode
+        flags = entry.flags
+        stored = None
+        if mode == "RETX":
+            stored = list(b.table.entries[desc.harq_proc].buffers)
+        if job.fetch_error_cb is not None and mode == "RETX":
+            # blocks from the failed one on decode from this transmission alone
+            for r in range(job.fetch_error_cb, len(stored)):
+                stored[r] = np.zeros_like(stored[r])
+            flags |= rx.FETCH_ERROR
+            entry.flags_mask &= ~rx.RETX
+            flags &= ~rx.RETX
+        write_error = job.write_error_cb is not None and mode != "DISABLED"
+        if write_error:
+            flags |= rx.WRITE_ERROR
+        if job.write_error_cb is not None and not write_error:
+            raise AssertionError("%s: a DISABLED job writes nothing back" % self.name)
+        result = rx.decode_soft(desc, soft, b.config, mode, stored, flags)
+        b.table.release(desc, mode, result.buffers, write_error=write_error,
+                        fetch_error=job.fetch_error_cb is not None and mode == "RETX")
+        ok = result.status == rx.OK
+        if ok and not np.array_equal(result.tb_bits, job.tb):
+            raise AssertionError("%s: model decoded wrong bits with a passing CRC" % self.name)
+        if job.expect_pass is not None and mode != "RETX" and ok != job.expect_pass:
+            raise Replan("descriptor %d decodes %s against its rate class"
+                         % (job.line, "OK" if ok else "CRC_FAIL"))
+        if job.expect_pass is not None and mode == "RETX" and job.expect_pass and not ok:
+            raise Replan("descriptor %d fails combined" % job.line)
+        out_bytes = desc.tb_size // 8 if ok else 0
+        entry.out = coding.bits_to_bytes(result.tb_bits) if out_bytes else b""
+        entry.expect = (result.status, entry.flags_mask, result.flags & entry.flags_mask,
+                        result.num_cb, result.cb_crc_ok, out_bytes)
+
+    def expect_encode(self, job):
+        job.entry.tb_bits = job.tb
+        enccase.expect_encode(self.b, job.entry, job.end or "ok")
+
+
+def make_case(name, seed, encode=False):
+    note = ""
+    for attempt in range(8):
+        planner = Planner(name, seed * 1000 + attempt if attempt else seed, encode)
+        try:
+            planner.plan()
+            planner.build()
+        except Replan as reason:
+            note = str(reason)
+            continue
+        break
+    else:
+        raise AssertionError("%s: no plan after 8 attempts, last: %s" % (name, note))
+    return planner
+
+
+def write_case(planner, folder):
+    b = planner.b
+    b.write(folder)
+    with open(os.path.join(folder, "params.txt"), "a") as handle:
+        for line in b.error_lines:
+            handle.write(line + "\n")
+    lines = enccase.input_lines(planner.b.entries)
+    if lines:
+        with open(os.path.join(folder, "dram.txt"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+
+
+def write_named(name, folder):
+    """random_<seed>, random_enc_<seed> and the directed encode cases."""
+    parts = name.split("_")
+    try:
+        seed = int(parts[-1])
+    except ValueError:
+        seed = None
+    if seed is not None and parts[:-1] == ["random"]:
+        write_case(make_case(name, seed), folder)
+    elif seed is not None and parts[:-1] == ["random", "enc"]:
+        write_case(make_case(name, seed, encode=True), folder)
+    else:
+        import enccase
+        enccase.write_named(name, folder)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out_dir")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--encode", action="store_true")
+    args = parser.parse_args()
+    name = "random_%s%d" % ("enc_" if args.encode else "", args.seed)
+    write_case(make_case(name, args.seed, args.encode), args.out_dir)
+
+
+if __name__ == "__main__":
+    main()
