@@ -39,7 +39,6 @@ module mh_enc_select
   logic                       wr_sel_r;
   logic                       rd_sel_r;
   logic                       release_head;
-  logic                       drop_young;
 
   state_e                     state_r;
   // the block header travels whole, selection does not need the block size
@@ -93,32 +92,18 @@ module mh_enc_select
   // buffer queue, as in the encoder
   assign o_mat_ready = !full_r[wr_sel_r];
   assign release_head = dead || blk_done;
-  assign drop_young = full_r[!rd_sel_r] && i_dead[hdr_r[!rd_sel_r].slot];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      full_r   <= '0;
-      wr_sel_r <= 1'b0;
-      rd_sel_r <= 1'b0;
-    end else begin
-      if (i_blk_valid && !full_r[wr_sel_r]) begin
-        full_r[wr_sel_r] <= 1'b1;
-        wr_sel_r <= !wr_sel_r;
-      end
-      if (release_head) begin
-        full_r[rd_sel_r] <= 1'b0;
-        rd_sel_r <= !rd_sel_r;
-      end
-      if (drop_young) begin
-        full_r[!rd_sel_r] <= 1'b0;
-        wr_sel_r <= !rd_sel_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_blk_valid && !full_r[wr_sel_r]) hdr_r[wr_sel_r] <= i_blk;
-  end
+  mh_enc_queue u_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_dead(i_dead),
+      .i_blk_valid(i_blk_valid),
+      .i_blk(i_blk),
+      .i_release(release_head),
+      .o_full(full_r),
+      .o_hdr(hdr_r),
+      .o_wr_sel(wr_sel_r),
+      .o_rd_sel(rd_sel_r)
+  );
 
   // matrix rams, bank b holds rows 8g + b of both buffers
   for (genvar b = 0; b < ROW_BANKS; b++) begin : g_bank
@@ -310,13 +295,9 @@ module mh_enc_select
   end
 
 `ifndef SYNTHESIS
-  a_push_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_valid |-> !full_r[wr_sel_r]);
   a_group_positions :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c_valid_r |-> c_end_r > GROUP_CNT_W'(c_lead_r));
-  a_queue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r[!rd_sel_r] |-> full_r[rd_sel_r]);
   a_start_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == S_SETUP |-> cur_r.start_col < 7'(N_CB_COLS));

@@ -52,7 +52,6 @@ module mh_enc_turbo
   logic                     wr_sel_r;
   logic                     rd_sel_r;
   logic                     release_head;
-  logic                     drop_young;
 
   // control
   state_e                   state_r;
@@ -122,32 +121,18 @@ module mh_enc_turbo
   // buffer queue
   assign o_buf_ready = !full_r[wr_sel_r];
   assign release_head = dead || (state_r == E_DONE);
-  assign drop_young = full_r[!rd_sel_r] && i_dead[hdr_r[!rd_sel_r].slot];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      full_r   <= '0;
-      wr_sel_r <= 1'b0;
-      rd_sel_r <= 1'b0;
-    end else begin
-      if (i_blk_valid && !full_r[wr_sel_r]) begin
-        full_r[wr_sel_r] <= 1'b1;
-        wr_sel_r <= !wr_sel_r;
-      end
-      if (release_head) begin
-        full_r[rd_sel_r] <= 1'b0;
-        rd_sel_r <= !rd_sel_r;
-      end
-      if (drop_young) begin
-        full_r[!rd_sel_r] <= 1'b0;
-        wr_sel_r <= !rd_sel_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_blk_valid && !full_r[wr_sel_r]) hdr_r[wr_sel_r] <= i_blk;
-  end
+  mh_enc_queue u_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_dead(i_dead),
+      .i_blk_valid(i_blk_valid),
+      .i_blk(i_blk),
+      .i_release(release_head),
+      .o_full(full_r),
+      .o_hdr(hdr_r),
+      .o_wr_sel(wr_sel_r),
+      .o_rd_sel(rd_sel_r)
+  );
 
   // buffer rams, natural words and the even and odd bit banks
   for (genvar b = 0; b < N_BUFS; b++) begin : g_buf
@@ -475,8 +460,6 @@ module mh_enc_turbo
   end
 
 `ifndef SYNTHESIS
-  a_push_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_valid |-> !full_r[wr_sel_r]);
   a_qpp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == E_SETUP |-> f1_r < cur_r.k && f2_r < cur_r.k);
@@ -484,8 +467,6 @@ module mh_enc_turbo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && token == T_DATA |-> pi_even_r < cur_r.k && pi_odd_r < cur_r.k
       && !pi_even_r[0] && pi_odd_r[0]);
-  a_queue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r[!rd_sel_r] |-> full_r[rd_sel_r]);
   a_nulls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == E_SETUP |-> cur_r.nulls != '0);
