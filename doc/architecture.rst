@@ -15,7 +15,7 @@ behind the RE store carries the job slot it belongs to.
                                                               |    ^
                                                               v    |  memory (HARQ buffers)
    AXI4-Lite -> mh_regs (registers, tables, time, interrupt)
-   AXI4 master <- mh_bus <- mh_ctl (rings, jobs), mh_harq, mh_crc, encoder port
+   AXI4 master <- mh_bus <- mh_ctl (rings, jobs), mh_harq, mh_crc, mh_enc
 
 Two memories decouple the chain. The RE store holds two subframes of
 frequency-domain samples per carrier, and the decoder input memory holds two
@@ -62,6 +62,9 @@ Units
    * - mh_crc
      - code block and TB CRC, block assembly, output writes
      - 16 bits/cycle
+   * - mh_enc
+     - encode jobs: TB read, CRCs, segmentation, turbo encoding, sub-block interleaving, bit selection, output writes
+     - about 2 information bits/cycle at K = 6,144
    * - mh_ctl
      - rings, validation, job table, scheduling, deadlines, kill path, completions, interrupt causes
      -
@@ -93,6 +96,15 @@ oldest first, tagged with carrier, subframe, symbol and the bad flag.
 The FFT takes 114,688 cycles per millisecond for four carriers (29 %). Its
 output is scaled by 2^-9, so a unit-power constellation point at the nominal
 input level arrives at about 256 LSB.
+
+The delay lines of 1,024 and 512 samples are split into two single-port banks,
+even slots in one and odd slots in the other. Each butterfly writes the slot
+before the one it reads, so the two accesses of a cycle always fall into
+different banks. The only exception is a read of a pending difference during an
+input gap, which is held back one cycle when it meets a write to its bank.
+Shorter delay lines stay on one-read-one-write memories. The reorder buffer has
+one single-port bank per symbol, written in bit-reversed order while the other
+bank is read in subcarrier order.
 
 The RE store keeps 28 symbol slots per carrier, 1,200 REs of 12-bit I and Q,
 four REs per word in single-port RAMs. FFT output is write-combined into
@@ -138,12 +150,21 @@ modulo ``Kw``, skipping the ``ND`` dummy positions. Because ``k0`` is a
 multiple of ``R``, counters for region, column and row advance incrementally.
 Each LLR is added into the staging entry of its column, row and stream. The
 staging buffer has two slots in separate memories, each a full code block of
-11-bit accumulators with parity, banked by ``(column + row) mod 4``. Row-order
-drain at four entries per cycle is conflict-free. Column-order accumulation
-takes two LLRs per cycle, except that a pair falling in one bank takes two
-cycles. A slot's used rows are cleared after its clean combine pass and after
-a kill or parity error, before the slot is freed, and both slots are cleared
-after reset before admission opens. Sums inside one transmission are exact and
+11-bit accumulators with parity, banked by ``(column + row) mod 4``. One word
+holds the three streams of a position, and every bank is split by the row
+parity into two one-port macros, eight per slot. Row-order drain reads one
+word from each bank per cycle, four trellis steps, and is conflict-free.
+Column-order accumulation takes two LLRs per cycle and writes each sum back in
+the cycle after its read. Two positions one apart in buffer order are in
+different macros, or in one word when they are the v1 and v2 of one position,
+which are then updated together, so the two lanes never meet in a macro.
+Positions two apart never share a macro either, and three apart only at
+``R = 3`` (K = 64 to 88). A read waits for a cycle when its macro is being
+written. A v1 whose v2 follows is never taken alone, which keeps the parity
+region aligned to whole words. A slot's used rows are cleared after its clean
+combine pass and after a kill or parity error, before the slot is freed, and
+both slots are cleared after reset before admission opens. The job keeps its
+busy bit until that sweep has ended. Sums inside one transmission are exact and
 saturation happens once in mh_harq, so combining does not depend on the order
 of contributions.
 
@@ -210,15 +231,20 @@ backward unit runs down over window ``w - 1`` with the stored forward metrics.
 The buffer holds three windows of inputs and forward metrics, and the first
 LLR of a half-iteration leaves about ``2W`` cycles after its first read.
 
-A half-iteration reads each offset once. The next half-iteration's reads start
-as soon as the current half-iteration's reads end. A flag per offset and per
+A half-iteration first reads the last window's offsets for the forward
+prologue of every engine but engine 0 (see the table below), and then each
+offset once in window order. The next half-iteration's reads start as soon as
+the current half-iteration's reads end. A flag per offset and per
 half-iteration records that the offset has been written, and the next
 half-iteration's reader stalls, for all lanes together, until the offset it
 needs has been written. Only the reader stalls. The forward, training and
 backward units of the half-iteration in flight each have their own window
 sequencer and always run to completion, because the value the reader waits
-for comes from them. A half-iteration costs M cycles plus these stalls and the
-window latency, at most ``M + 2W + 32``.
+for comes from them. A half-iteration costs ``M + W`` read cycles plus these
+stalls, which hide most of the window latency. At K = 6,144 a block of six
+iterations takes 5,703 cycles back to back with the project's QPP table and
+5,577 to 5,643 with five other legal tables (``make unit T=tdec``), against
+6,134 for 400 Mb/s.
 
 Arithmetic
 ~~~~~~~~~~
@@ -260,13 +286,13 @@ stalls or on the cycle schedule.
    * - tail
      - the encoder's three termination steps, run backwards from the known state at ``K + 3``; in a termination step state ``m`` has one branch, with input bit equal to its feedback and a single next state, and ``gamma`` uses the tail's systematic and parity LLRs of that encoder
    * - forward start
-     - engine 0: the known state; engine ``j > 0``: engine ``j - 1``'s ``alpha`` at ``jM`` from the previous half-iteration of the same kind; equiprobable in the first iteration
+     - engine 0: the known state at step 0; engine ``j > 0``: a prologue over steps ``jM - W`` to ``jM - 1`` with the inputs of the current half-iteration (in the interleaved half-iteration ``s = ys(pi(t)) + E(pi(t))`` and ``yp2(t)``, as in the a-priori sum), starting from engine ``j - 1``'s ``alpha`` at ``jM - W`` in the previous half-iteration of the same kind (equiprobable in the first iteration); at ``M = W`` that is the metric engine ``j - 1`` started its own segment from, and the prologue ends with the engine's ``alpha(jM)``
    * - forward inside an engine
      - continuous over the engine's windows
    * - window boundary store
      - the backward unit leaves ``beta`` at the bottom of every window; that value serves the same boundary in the next half-iteration of the same kind; equiprobable in the first iteration
    * - segment end
-     - engine ``P - 1``: the tail's ``beta(K)`` in every half-iteration; engine ``j < P - 1``: engine ``j + 1``'s ``beta`` at ``(j + 1)M`` from the previous half-iteration of the same kind; equiprobable in the first iteration
+     - the metric at the top of the engine's last window in the current half-iteration; engine ``P - 1``: the tail's ``beta(K)``; engine ``j < P - 1``: the ``beta`` of a training run down over engine ``j + 1``'s window 0 (steps ``(j + 1)M + W - 1`` to ``(j + 1)M``) with the inputs of the current half-iteration, started from the metric at the top of that window in the previous half-iteration of the same kind, which is engine ``j + 1``'s stored boundary at the bottom of its window 1, or its segment-end metric when it has a single window (``M = W``); the start is equiprobable in the first iteration, and the run is made in every half-iteration
    * - training
      - for window ``w`` that is not the last of its segment, the training unit starts at the top of window ``w + 1`` from the stored metric of that boundary (the segment-end metric when window ``w + 1`` is the last), runs down over window ``w + 1`` and hands its ``beta`` to the backward unit at the top of window ``w``
    * - last window
@@ -303,6 +329,70 @@ extrinsic memory, or the watchdog, ends the code block at once and makes mh_ctl
 kill the job. A kill of the job in decode, or a HARQ rerun of the block being
 loaded, discards the block.
 
+The prologue, the trained segment-end metric, the rounding of the extrinsic
+scaling and the metric width were chosen with the fixed-point model at P = 16
+on the 300 blocks of the BLER measurement (K = 6,144, 0.43 dB, cap 8, scale
+6/8, early stop on), where the floating-point decoder loses 35 blocks. The
+model loses 49 blocks with neither the prologue nor the trained segment end,
+44 with the prologue alone, 45 with the trained segment end alone and 40 with
+both. A floor in the scaling instead of rounding loses 41. Metrics of 11 bits
+or of unbounded width lose the same 40 blocks as 12-bit metrics, while 10-bit
+metrics lose 281. The figures were measured by ``python3
+dv/model/tdec_fixed.py bler``, with ``--prologue off``, ``--handoff-training
+off``, ``--rounding floor`` and ``--metric-bits`` for the variants.
+
+Encoder
+-------
+
+mh_enc serves encode jobs, which take no HARQ process, RE-store subframe,
+front-end or decoder resource. Four stages work on consecutive code blocks,
+joined by double buffers: the reader and fill stage, the turbo encoder, the bit
+selection and the packer with its output writes. The next code block is
+therefore filled and encoded while the current one is selected and written, and
+jobs follow each other without a gap. A new job is taken once the fill stage
+has started the previous one and the reader has requested all of its TB.
+
+The reader requests the transport block from ``IN_ADDR`` in bursts of at most
+16 beats that end at 512-byte boundaries. Each request first reserves its beats
+in a 32-beat buffer, so R data is never stalled. The fill stage builds one code
+block at a time, one byte per cycle: the fillers of code block 0, TB bytes, the
+three TB CRC bytes and, when C > 1, the three CB CRC bytes. Two instances of the
+shared CRC engine run in their 8-bit mode with polynomials A and B. Every block
+is written three times into its bit buffer: as 16-bit words in natural order
+and as the bits at even and at odd positions.
+
+The turbo encoder runs both constituent encoders two trellis steps per cycle.
+The natural input comes from the word copy and the interleaved input from the
+two bit banks. A QPP permutation of an even K has an odd ``f1`` and an even
+``f2``, so ``pi(i)`` has the parity of ``i`` and the two interleaved reads of a
+cycle never meet in one bank. Each of the two lanes advances its address by
+``pi(i+2) = pi(i) + g(i)`` and ``g(i+2) = g(i) + 8*f2 mod K`` with modular adds,
+seeded by modular doublings of ``f1`` and ``f2``. The QPP entry is read two
+cycles after its index is set, so the table port may be combinational or have
+one register stage. The termination steps and their arrangement over the three
+streams follow the encoder trellis, and a block costs ``K/2 + 13`` cycles.
+
+The three streams are written into the interleaver matrix row by row, with
+``d2`` stored one position earlier so that the three bits of one matrix
+position share a word. The matrix buffer holds two blocks in eight
+one-read-one-write banks, row ``8g + b`` in bank ``b``. Selection reads eight
+rows of one column per cycle, which gives up to 8 bits of a systematic column
+or 16 bits of an interlaced parity column. It starts at column ``RV_COL[rv]``
+(an odd parity column starts halfway down its interleaver column), wraps
+after column 95 and stops after ``E_r`` bits. Because ``K + 4`` is never a
+multiple of 32, the nulls lie in row 0 and, for ``d2``, at the last position,
+so they are dropped by a shift. The packer gathers the bits into beats in the
+order of decoded output. A burst is queued only when all its beats are in the
+32-beat output buffer, and then its AW is issued.
+
+A kill drops the job in every stage in the cycle it arrives, and only issued
+bursts complete. A bus error response on a TB read or an output write drops the
+job the same way. Its completion, INPUT_ERROR or OUTPUT_ERROR, is given once
+every read and write of the job already issued has returned and its TB beats
+still in the read buffer (at most 32) have been discarded. A job that ends
+normally is completed with OK, or OUTPUT_ERROR, when the write response of its
+last burst returns.
+
 Control
 -------
 
@@ -313,6 +403,15 @@ its process. A job is dispatched to mh_chest and, in the same order, to
 mh_rrec when its subframe is complete in the RE store, oldest subframe end
 first. Behind mh_chest code blocks stay in order. Completions are written in
 the order jobs finish.
+
+An encode job takes a slot but no process and waits for no subframe. A second
+dispatcher beside the front-end one hands encode jobs to mh_enc in admission
+order, picking the oldest waiting one through the same age matrix, so a decode
+job never queues behind an encode job. A job killed while it is offered to
+mh_enc is withdrawn from the offer in the cycle its kill goes out, because
+mh_enc may hold two long jobs and the kill must not wait for it to take a
+third. mh_enc ends the job with a done event (OK, INPUT_ERROR or
+OUTPUT_ERROR), and its busy bitmap joins the others on the kill path.
 
 mh_ctl sweeps every occupied slot's deadline at least every 64 cycles with a
 wrap-safe comparison. All early exits use one kill path: mh_ctl raises kill
@@ -394,13 +493,15 @@ Budgets
    * - rate recovery, four carriers at 64QAM, full allocation
      - 172,800 cycles/ms (43 %)
    * - decoder period, K = 6,144, six iterations, 16 engines
-     - at most 6,134 cycles for 400 Mb/s; planned at most ``12*(384 + 32 + 32) = 5,376``
+     - at most 6,134 cycles for 400 Mb/s; 5,703 measured by ``make unit T=tdec``
    * - decoder load, 64QAM full band, code rate 0.93, six iterations
-     - 56 blocks per ms, at most 287,616 cycles/ms (72 %)
+     - 56 blocks per ms, about 306,000 cycles/ms (77 %), from ``12*(M + 91)`` cycles per block, the overhead measured at K = 6,144
    * - decoder load, 256QAM full band, code rate 0.93, six iterations
-     - 72 blocks per ms, at most 380,160 cycles/ms (95 %)
+     - 72 blocks per ms, about 404,000 cycles/ms (101 %) on the same basis, so this load relies on early stop
    * - HARQ read capacity
      - 256 beats in flight, over 2 beats/cycle at 120 cycles of latency
+   * - encoder period, back-to-back K = 6,144 blocks
+     - 3,085 cycles per block, with 10,800 and with 28,800 selected bits per block (``make unit T=enc``)
    * - kill to completion
      - at most 4,000 cycles
 
@@ -414,8 +515,8 @@ Budgets
      - 4 x 4,096 x 32 bits
      - single-port
    * - FFT delay lines and reorder buffer
-     - about 2,047 + 2 x 2,048 samples
-     - single-port and one-read-one-write
+     - 2,047 samples and 2 x 1,200 bins
+     - single-port (even and odd banks, one bank per symbol), one-read-one-write up to 256 samples
    * - RE store
      - 4 x 28 x 1,200 x 24 bits
      - single-port, four REs per word
@@ -424,7 +525,7 @@ Budgets
      - single-port
    * - staging buffer
      - 2 x 6,176 x 3 x 12 bits
-     - banked by four, one memory per slot
+     - single-port, four banks of two halves per slot, three streams per word
    * - HARQ return buffer
      - 256 x 256 bits
      - one-read-one-write
@@ -434,6 +535,15 @@ Budgets
    * - decoder input
      - 2 x 6,148 x 18 bits plus parity
      - single-port per bank and buffer
+   * - encoder bit buffers
+     - 2 x 6,144 bits, held as 16-bit words and as two 8-bit banks
+     - single-port per copy and buffer
+   * - encoder matrix buffer
+     - 8 banks of 50 x 96 bits
+     - one-read-one-write
+   * - encoder TB and output beat buffers
+     - 2 x 32 x 256 bits
+     - one-read-one-write
 
 Model-checked protocol
 ----------------------

@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
-the plan added the cases numbered S1 to S6. The last column names the test or
+the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
+decoder and of the memory rule added D1 to D5. The last column names the test or
 run that covers each case, or says that none does yet.
 
 .. list-table::
@@ -34,8 +35,8 @@ run that covers each case, or says that none does yet.
    * - R4
      - K = 40 at rv 0 pairs column 2 row 1 with column 3 row 0 across a skipped null, both in bank 3.
      - serious
-     - A pair in one bank takes two cycles.
-     - ``make unit T=rrec`` (K = 40, 1,056 and 6,080 at every rv, stalls counted per job)
+     - A pair in one bank takes two cycles. The staging buffer was later rebuilt on one-port macros with each bank split by row parity, so positions one or two apart never share a macro and only the second lane at ``R = 3`` (K = 64 to 88) still waits.
+     - ``make unit T=rrec`` (K = 40, 88, 1,056 and 6,080 at every rv, stalls counted per job)
    * - R5
      - A 16-bit TB on M = 100 at 64QAM is admitted and takes its process before rate recovery finds E above 32 times the buffer.
      - serious
@@ -60,12 +61,12 @@ run that covers each case, or says that none does yet.
      - With a cap of 8 and no early stop the decoder needs about 102 % at full load, and small blocks cost twice their steps.
      - serious
      - Default cap 6, the next half-iteration starts as the current one ends with per-offset written flags, at most M + 64 cycles per half-iteration.
-     - ``make unit T=tdec`` reports cycles per block against that bound at one engine; the full-load measurement is not run
+     - ``make unit T=tdec`` checks the cycles per block at sixteen engines against 6,134 at K = 6,144 and prints them against K; ``make top T=iter_cap`` checks that ``MAX_ITER`` equals the cap at 1 and at 8 without early stop; ``make fullload`` runs four carriers at 64QAM, full band, for eight subframes with early stop on and off (worst completion 0.833 ms after the subframe end without early stop, no queue growth)
    * - R10
      - After a HARQ fetch error the job must still be decoded, which takes longer than 4,000 cycles at K = 6,144.
      - serious
      - The bound is on the delay the error adds for errors that do not end a job, and from the event to the completion for those that do.
-     - ``make top T=fetch_error`` completes OK with FETCH_ERROR; the added delay is not measured against 4,000 cycles
+     - ``make top T=fetch_error``, ``T=retx_after_fetch_flush`` and ``T=harq_write_error`` run each case also without its error and check the added delay against 4,000 cycles (``retx_after_fetch_flush`` needs the sixteen-engine decoder for this, because its uncombined block runs all six iterations where the combined one stops after three); ``T=output_error``, ``T=desc_error``, ``T=dec_watchdog``, the three ``parity_*`` cases and the abort and late cases check the time from the event to the completion
    * - R11
      - A kill in the middle of a write-back burst leaves an AW without its W beats and stops the shared W channel.
      - minor
@@ -80,7 +81,7 @@ run that covers each case, or says that none does yet.
      - K = 528 gives 33 steps per engine at 16 engines, so a four-step word spans two words of one bank.
      - minor
      - Words aligned to each bank's first step, with a realignment register per bank.
-     - not covered: the decoder runs one engine, where M = K
+     - ``make top T=k528`` decodes K = 528 and K = 1,008 (M = 33 and 63 at sixteen engines) for six full iterations; ``make unit T=tdec`` compares K = 528 (M = 33) and other sizes with M not a multiple of 4 with the fixed-point model
    * - R14
      - The front-end data pass takes ``72*M*Qm`` cycles, not ``72*M*2``, above QPSK.
      - minor
@@ -126,3 +127,28 @@ run that covers each case, or says that none does yet.
      - serious
      - Up to four completion writes outstanding, each to its own entry, retried individually; the producer index advances over consecutive OKAY entries.
      - ``make unit T=ctl`` (64 waiting jobs aborted, last completion 2,040 cycles after the abort with a 120-cycle memory)
+   * - D1
+     - K = 6,144 with ascending window reads: window ``w + 1`` is complete only at ``(w + 2)W - 1``, so training ends at ``(w + 3)W`` and a half-iteration takes ``M + 3W + p``, 6,144 cycles per block against 6,134.
+     - serious
+     - Every window is read top-down so that training runs on the live read, with the interleaved addresses inside a window on a descending QPP recursion seeded one window ahead.
+     - ``make unit T=tdec`` (K = 6,144, six iterations, early stop off, back to back, with the project table and ``(f1, f2) = (263, 480)`` and ``(385, 384)``; fails above 6,134 cycles per block)
+   * - D2
+     - K = 6,144, ``f1 = 263``, ``f2 = 480``: the interleaved half-iteration's 16th read needs an offset that the natural half-iteration writes in its last window. If the stall holds the units in flight, that write never comes and every block times out.
+     - serious
+     - Only the next half-iteration's reader stalls; the forward, training and backward units have their own sequencers and always finish.
+     - ``make unit T=tdec`` (that table and ten random legal tables with no timeout, decisions compared with the fixed-point model)
+   * - D3
+     - At P = 16 fifteen forward engine boundaries start from the handed-off metric alone; the fixed-point model loses 49 of 300 blocks against a limit of 45.
+     - serious
+     - A forward acquisition prologue over the left neighbour's last W steps and a segment-end metric trained over the right neighbour's first window; the model then loses 40.
+     - ``make bler-rtl`` (sixteen engines, 300 blocks at the float model's 10 % point, at most 45 errors, every block compared with the fixed-point model)
+   * - D4
+     - K = 6,144, ``f1 = 385``, ``f2 = 384``: with two decision buffers the CRC verdict of half-iteration ``h`` arrives after ``h + 2`` has started overwriting its buffer, so a passing block is read out mixed.
+     - serious
+     - Three decision buffers in rotation; a pass cancels the half-iteration in flight and the output is read from the buffer that passed.
+     - ``make unit T=tdec`` (that table with early stop, and a block that passes after its first half-iteration, decisions compared with the model)
+   * - D5
+     - A block costs about ``12*(M + 2W + 32)`` cycles, so K = 736 costs 1,704 and a full band of one-RB 64QAM jobs needs 171 % of the decoder without early stop.
+     - minor
+     - None in the design: the specification states cycles per block against K, and the rated full load is full-band allocations.
+     - ``make unit T=tdec`` (cycles-per-block table, copied into the specification's decoder capacity table)

@@ -298,6 +298,10 @@ holds:
 A descriptor whose process is owned by another job completes at once with
 PROCESS_BUSY and touches nothing.
 
+An encode descriptor is checked by the same rules except those on
+``RB_START``, ``ZC_ROOT``, ``N_CS`` and the HARQ process, because an encode job
+does not use them. It never completes with PROCESS_BUSY.
+
 Completion
 ----------
 
@@ -361,6 +365,17 @@ A completion is one 32-byte beat.
 
 The ``TAG`` of the descriptor is not repeated; the host matches completions by
 ``DESC_INDEX``.
+
+``NOISE_VAR`` and ``TIMING_OFFSET`` are the estimates defined in "Front-end
+formats", section Estimation. Against that definition evaluated in double
+precision on the received elements, ``NOISE_VAR`` lies within 3 units or 4 % of
+the value, whichever is larger, and ``TIMING_OFFSET`` within 2 steps (1/8
+sample). The margin covers the rounding of the elements to whole RE-store units
+and the fixed-point arithmetic of the estimator.
+
+Without early stop every decoded code block runs the full iteration cap, so
+``MAX_ITER`` of a decoded job equals the cap that was set in ``DEC_CTRL`` when
+its code blocks were decoded.
 
 .. list-table::
    :header-rows: 1
@@ -445,7 +460,8 @@ The host writes ``DESC_PROD`` and ``CPL_CONS``; the block writes ``DESC_CONS``
 and ``CPL_PROD``. While ``CTRL.ENABLE`` is set and a job slot is free, the block
 reads descriptors in ring order, one 32-byte read each, and advances
 ``DESC_CONS`` after each read returns. A read that returns an error consumes
-the entry and completes it as DESC_ERROR. Completions are written in the order
+the entry and completes it as DESC_ERROR with ``SLOT`` 0, and the job takes no
+slot and touches no process. Completions are written in the order
 in which jobs finish, each to entry ``CPL_PROD``, only while the ring is not
 full. ``CPL_PROD`` advances over an entry only after its write response is
 OKAY. Up to four completion writes can be outstanding. A write that returns
@@ -459,16 +475,19 @@ the job has been acknowledged.
 Job flow and ordering
 ---------------------
 
-An admitted job takes a job slot and acquires its HARQ process. It waits until
-the RE store holds its whole subframe, then jobs enter the front end one at a
-time, oldest subframe end first and in ring order among jobs of one subframe.
-From the front end on, code blocks stay in order. Completions are written in
-the order in which jobs finish.
+An admitted decode job takes a job slot and acquires its HARQ process. It
+waits until the RE store holds its whole subframe, then jobs enter the front
+end one at a time, oldest subframe end first and in ring order among jobs of
+one subframe. From the front end on, code blocks stay in order. Completions
+are written in the order in which jobs finish.
 
 The RE store keeps the two newest subframes of each carrier. A job whose
 subframe is older than both is LATE at once. ``SUBFRAME`` is compared modulo
 1,024: a job whose subframe is 2 to 511 behind the carrier's newest is LATE,
-and one that is ahead waits.
+and one that is ahead waits. For a job that is waiting, the event that makes it
+LATE is the store of the first symbol of a newer subframe into the slots its
+subframe would use, which follows the arrival of that symbol by the FFT
+latency.
 
 ``DEADLINE`` is compared with ``TIME`` every 64 cycles or less: the job is LATE
 once ``(TIME - DEADLINE) mod 2^32`` is from 1 to ``2^31 - 1``. A late job is
@@ -477,6 +496,91 @@ invalidated and released, and its completion is written within 4,000 cycles of
 the event that ended it. A HARQ fetch or write-back error does not end the job;
 its completion is written at most 4,000 cycles later than without the error.
 No other job's output changes in any of these cases.
+
+A parity error is found when a job reads a soft-value memory entry whose parity
+does not match. That job completes PARITY_ERROR, its process is invalidated and
+released and ``IRQ_STATUS.PARITY`` is set. Other jobs, including one whose code
+blocks are in the front end or decoder at the time, are not affected. An entry
+written under ``PARITY_INJECT`` therefore poisons the job that wrote it, which
+is the next job to reach that memory when the injection is armed while the
+memory is idle.
+
+Decoder capacity
+~~~~~~~~~~~~~~~~
+
+A code block holds the turbo decoder for the number of cycles below when
+blocks of one size follow each other at six iterations without early stop.
+The figures are the steady-state spacing of block completions at the decoder,
+measured by ``make unit T=tdec``. The 400 Mb/s rating allows at most 6,134
+cycles at K = 6,144.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - engines
+     - cycles per block
+   * - 40
+     - 1
+     - 1,335
+   * - 64
+     - 2
+     - 1,623
+   * - 136
+     - 4
+     - 1,661
+   * - 256
+     - 8
+     - 1,623
+   * - 528
+     - 16
+     - 1,626
+   * - 1,024
+     - 16
+     - 2,007
+   * - 2,048
+     - 16
+     - 2,779
+   * - 4,096
+     - 16
+     - 4,223
+   * - 6,144
+     - 16
+     - 5,703
+
+Encode jobs
+-----------
+
+An encode job reads its transport block from ``IN_ADDR`` and writes the
+rate-matched bits to ``OUT_ADDR`` (see Decoded output). It uses ``CARRIER``,
+``MODULATION``, ``RV``, ``NUM_RB``, ``TB_SIZE``, ``DEADLINE``, ``OUT_ADDR`` and
+``IN_ADDR``, and ``G``, the segmentation and ``E_r`` follow from them as for a
+decode job. ``NDI``, ``SEED_IDX``, ``RB_START``, ``ZC_ROOT`` and ``N_CS`` are
+ignored, and ``HARQ_PROC`` and ``SUBFRAME`` are only returned in the
+completion.
+
+An admitted encode job takes a job slot but no HARQ process, and it does not
+wait for a subframe. Encode jobs reach the encoder in ring order, and a decode
+job never waits for an encode job. A bad or stale subframe never ends an
+encode job. The deadline and ``ABORT`` of its carrier end it as they end a
+decode job, with LATE or ABORTED and the same 4,000-cycle bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - completion field
+     - encode job
+   * - ``STATUS``
+     - OK, INPUT_ERROR, OUTPUT_ERROR, LATE or ABORTED
+   * - ``NUM_CB``
+     - C
+   * - ``HARQ_PROC``, ``SUBFRAME``
+     - from the descriptor
+   * - ``FLAGS``, ``CB_CRC_OK``, ``MAX_ITER``, ``NOISE_VAR``, ``TIMING_OFFSET``
+     - 0
+
+The completion is written after every output write of the job has been
+acknowledged, and after every read of it has returned.
 
 HARQ processes
 --------------
@@ -578,7 +682,10 @@ Decoded TB bits are written from ``OUT_ADDR`` as ``TB_SIZE/8`` bytes, TB bit
 ``8j`` in bit 7 of byte ``j``. Byte ``j`` sits in byte lane ``j mod 32`` of
 beat ``j/32``; the last beat has write strobes for the bytes written only. The
 TB CRC, code block CRCs and fillers are not written. The bytes are written
-whatever the CRC outcome, except for a job killed before its decode.
+whatever the CRC outcome, except for a job killed before its decode. An error
+response to an output write ends the job as OUTPUT_ERROR once every write it
+has issued has been answered, and its process is invalidated as for any killed
+job, so a retransmission to it runs NEW.
 
 Encode jobs write the ``G`` rate-matched bits (before scrambling) from
 ``OUT_ADDR`` in the same bit order, reading the TB bytes from ``IN_ADDR`` in
@@ -635,6 +742,11 @@ write to it is ignored.
      - RO
      - 0
      - free-running cycle counter, wraps at 2^32
+   * - 0x001C
+     - ``QUEUE_LEVEL``
+     - RO
+     - 0
+     - bits 6:0 job slots occupied (0 to 64), bits 9:8 staging slots in use (0 to 2), bits 13:12 decoder input buffers in use (0 to 2), bits 18:16 completions queued ahead of the completion writer (0 to 4)
    * - 0x0020
      - ``DESC_BASE_LO``
      - RW
@@ -784,12 +896,12 @@ write to it is ignored.
      - ``STAT_KILLED``
      - RO
      - 0
-     - completions of killed jobs
+     - completions with status FRONT_END_ERROR, LATE, DECODER_TIMEOUT, PARITY_ERROR, OUTPUT_ERROR, ABORTED or INPUT_ERROR
    * - 0x010C
      - ``STAT_CB``
      - RO
      - 0
-     - code blocks decoded
+     - code blocks whose decode ended with a CRC result, including those of a job killed later; a code block ended by a kill, the watchdog or a parity error is not counted
    * - 0x0200
      - ``CRC_POLY_A``
      - RW
