@@ -122,7 +122,7 @@ the run and are named in its output; the list is empty at present.
 | Kill of 64 waiting jobs, 120-cycle memory | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Protocol models | 2,475,024 and 65,267 states, no error | `make model` |
 | Deliberate one-line faults | 33 rows: 30 caught by their test, 3 proved equivalent with eqy | `make mutants`, `make mutants-eqy` |
-| Unit synthesis, ASAP7 slow corner, before placement, 2.504 ns | every unit synthesized this round meets timing (mh_tdec +305 ps, 711k cells, 107 macros); table in `syn/README.rst` | `make synth UNIT=<module>` |
+| Unit synthesis, ASAP7 slow corner, before placement, 2.504 ns | every unit synthesized this round meets timing; mh_tdec +305 ps with 711k cells and 107 macros, measured before its last pipeline change (its core alone on the final RTL: +565 ps); table in `syn/README.rst` | `make synth UNIT=<module>` |
 
 ## Known issues
 
@@ -159,4 +159,8 @@ the run and are named in its output; the list is empty at present.
   than about 70,000 selected bits would take longer than 6,144 cycles (worked
   out from the design, not measured). No legal job has E_r exactly equal to the
   circular buffer, so that case is not tested.
+- The decoder holds 124k flip-flops: the systematic input planes (32 arrays
+  of 2,400 bits) and the three decision buffers stay in flip-flops under the
+  4,096-bit rule. Only `N_ENGINES = 16` has been simulated; at eight engines or
+  fewer the extrinsic memory is deeper than the synthesis view allows.
 - `make test` takes longer than the ten minutes aimed at when CI has two cores.
