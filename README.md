@@ -128,7 +128,9 @@ the run and are named in its output; the list is empty at present.
 
 - The whole design has not been timed. Two synthesis runs of `mh_bdm` were
   ended by the out-of-memory killer in technology mapping (after 27 and 43
-  minutes, at 4.9 and 6.7 GB) while simulations ran beside them. Units are synthesized and timed one at a time before
+  minutes, at 4.9 and 6.7 GB) while simulations ran beside them, and a third,
+  on an otherwise idle machine, had not finished technology mapping after 75
+  minutes. Units are synthesized and timed one at a time before
   placement only, with an ideal clock and no wires. The fast corner and hold
   are not timed, no layout has been run (`make pnr` does not exist yet) and the
   synthesized netlist has not been simulated.
