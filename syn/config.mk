@@ -38,3 +38,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The stock adder map is left out, so Yosys and ABC build the adders.
 export ADDER_MAP_FILE =
+
+# layout
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY_LB_ADDON = 0.20
+export SKIP_LAST_GASP = 1
