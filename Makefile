@@ -8,7 +8,7 @@ VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
 
-.PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth formal
+.PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth formal pnr
 
 all: lint test elab
 
@@ -60,3 +60,10 @@ synth:
 
 formal:
 	TMPDIR=/tmp $(MAKE) -C dv/formal all BUILD=$(abspath $(BUILD))/formal
+
+# layout of one unit with the stock flow (outside CI)
+pnr:
+	$(MAKE) -f syn/pnr.mk UNIT=$(or $(UNIT),mh_bus) pnr
+
+-include dv/cover/cover.mk
+-include syn/flow.mk
