@@ -912,6 +912,16 @@ write to it is ignored.
      - RW
      - 0x800063
      - the same for polynomial B
+   * - 0x0208
+     - ``CRC_INIT_A``
+     - RW
+     - 0xFFFFFF
+     - bits 23:0, register contents before the first message bit for polynomial A, coefficients of ``D^23`` to ``D^0``
+   * - 0x020C
+     - ``CRC_INIT_B``
+     - RW
+     - 0xFFFFFF
+     - the same for polynomial B
    * - 0x0210 + 4v
      - ``RV_COL[v]``
      - RW
@@ -935,9 +945,17 @@ write to it is ignored.
 
 The block size of index ``i`` is ``40 + 8i`` for ``i < 60``, ``528 + 16(i - 60)``
 for ``i < 92``, ``1056 + 32(i - 92)`` for ``i < 124`` and ``2112 + 64(i - 124)``
-otherwise. The CRC polynomial registers reset to the LTE polynomials; the
-other tables hold unknown values after reset and must be written before
-``CTRL.ENABLE`` is set.
+otherwise. The CRC polynomial registers reset to the LTE polynomials and the
+start values to all ones; the other tables hold unknown values after reset and
+must be written before ``CTRL.ENABLE`` is set.
+
+Every CRC, computed or checked, starts from the start value of its
+polynomial: the TB CRC over the TB bits and the code block CRC over the
+filler and data bits. A check over message and CRC bits leaves zero, and a
+non-zero start value makes a block of all-zero decisions fail it. A
+polynomial must have its ``D^0`` coefficient set, because the decoder checks a
+single code block from the value that reaches the start value after the
+leading filler bits.
 
 Concurrent requests
 -------------------

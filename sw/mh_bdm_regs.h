@@ -256,6 +256,13 @@
 #define MH_CRC_POLY_B_RESET 0x00800063u
 #define MH_CRC_POLY_MASK 0x00FFFFFFu
 
+/* crc start values, the register contents before the first message bit */
+#define MH_CRC_INIT_A 0x0208u
+#define MH_CRC_INIT_A_RESET 0x00FFFFFFu
+#define MH_CRC_INIT_B 0x020Cu
+#define MH_CRC_INIT_B_RESET 0x00FFFFFFu
+#define MH_CRC_INIT_MASK 0x00FFFFFFu
+
 /* tables, not reset */
 #define MH_N_RV 4u
 #define MH_RV_COL(v) (0x0210u + 4u * (uint32_t)(v))

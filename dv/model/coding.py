@@ -14,18 +14,28 @@ LLR_MAX = 31
 
 # crc
 
-def crc_bits(bits, poly):
-    register = 0
+def default_crc_init(poly):
+    return tables.crc_init_b() if poly == tables.crc_poly_b() else tables.crc_init_a()
+
+
+def crc_register(bits, poly, init=None):
+    """Register after the bits, starting from the start value (CRC_INIT_A or _B)."""
+    register = default_crc_init(poly) if init is None else init
     for bit in np.asarray(bits, dtype=np.uint8):
         feedback = ((register >> 23) & 1) ^ int(bit)
         register = (register << 1) & 0xFFFFFF
         if feedback:
             register ^= poly
+    return register
+
+
+def crc_bits(bits, poly, init=None):
+    register = crc_register(bits, poly, init)
     return np.array([(register >> (23 - i)) & 1 for i in range(CRC_LEN)], dtype=np.uint8)
 
 
-def crc_ok(bits_with_crc, poly):
-    return not crc_bits(bits_with_crc, poly).any()
+def crc_ok(bits_with_crc, poly, init=None):
+    return crc_register(bits_with_crc, poly, init) == 0
 
 
 def bits_to_bytes(bits):
@@ -77,12 +87,14 @@ def segment(tb_size, qm, num_rb):
     return Segmentation(tb_size, c, k_plus, k_minus, c_plus, c_minus, filler, cb_sizes, e)
 
 
-def code_blocks(tb_bits, poly_a=None, poly_b=None):
+def code_blocks(tb_bits, poly_a=None, poly_b=None, init_a=None, init_b=None):
     """TB bits -> list of code blocks (fillers as 0) and the segmentation of its size."""
     poly_a = tables.crc_poly_a() if poly_a is None else poly_a
     poly_b = tables.crc_poly_b() if poly_b is None else poly_b
+    init_a = tables.crc_init_a() if init_a is None else init_a
+    init_b = tables.crc_init_b() if init_b is None else init_b
     tb_bits = np.asarray(tb_bits, dtype=np.uint8)
-    with_crc = np.concatenate([tb_bits, crc_bits(tb_bits, poly_a)])
+    with_crc = np.concatenate([tb_bits, crc_bits(tb_bits, poly_a, init_a)])
     seg = segment(len(tb_bits), 2, 1)
     blocks = []
     position = 0
@@ -93,10 +105,21 @@ def code_blocks(tb_bits, poly_a=None, poly_b=None):
         block = np.concatenate([np.zeros(filler, dtype=np.uint8), with_crc[position:position + take]])
         position += take
         if cb_crc:
-            block = np.concatenate([block, crc_bits(block, poly_b)])
+            block = np.concatenate([block, crc_bits(block, poly_b, init_b)])
         blocks.append(block)
     assert position == len(with_crc)
     return blocks
+
+
+def code_block_crc_ok(block, seg, r, poly_a=None, poly_b=None, init_a=None, init_b=None):
+    """The code block's own check: its CB CRC over fillers and data when C > 1, otherwise the
+    TB CRC over the bits after the fillers."""
+    if seg.num_cb > 1:
+        return crc_ok(block, tables.crc_poly_b() if poly_b is None else poly_b,
+                      tables.crc_init_b() if init_b is None else init_b)
+    filler = seg.filler if r == 0 else 0
+    return crc_ok(block[filler:], tables.crc_poly_a() if poly_a is None else poly_a,
+                  tables.crc_init_a() if init_a is None else init_a)
 
 
 def payload_of_blocks(blocks, seg):

@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import air  # noqa: E402
 import coding  # noqa: E402
 import rx  # noqa: E402
+import tdec_fixed  # noqa: E402
 import tables  # noqa: E402
 import turbo  # noqa: E402
 
@@ -187,26 +188,48 @@ def selection_starts_at_rv_column():
 def crc_residue_zero():
     rng = np.random.default_rng(9)
     for poly in (tables.crc_poly_a(), tables.crc_poly_b()):
-        for length in (8, 1000, 6120):
-            bits = rng.integers(0, 2, length, dtype=np.uint8)
-            crc = coding.crc_bits(bits, poly)
-            assert coding.crc_ok(np.concatenate([bits, crc]), poly)
-            bits[length // 2] ^= 1
-            assert not coding.crc_ok(np.concatenate([bits, crc]), poly)
+        for init in (None, 0, int(rng.integers(1, 1 << 24))):
+            for length in (8, 1000, 6120):
+                bits = rng.integers(0, 2, length, dtype=np.uint8)
+                crc = coding.crc_bits(bits, poly, init)
+                assert coding.crc_ok(np.concatenate([bits, crc]), poly, init)
+                bits[length // 2] ^= 1
+                assert not coding.crc_ok(np.concatenate([bits, crc]), poly, init)
 
 
 @check
 def crc_against_polynomial_division():
-    # remainder of m(D) * D^24 by g(D) with plain integer arithmetic over GF(2)
+    # m(D) * D^24 + s(D) * D^L modulo g(D), with plain integer arithmetic over GF(2)
     rng = np.random.default_rng(10)
     bits = rng.integers(0, 2, 77, dtype=np.uint8)
     g = (1 << 24) | tables.crc_poly_a()
-    value = int("".join(map(str, bits)), 2) << 24
-    for shift in range(value.bit_length() - 25, -1, -1):
-        if value >> (shift + 24) & 1:
-            value ^= g << shift
-    crc = coding.crc_bits(bits, tables.crc_poly_a())
-    assert int("".join(map(str, crc)), 2) == value
+    for init in (0, tables.crc_init_a(), 0x5A0F3C):
+        value = (int("".join(map(str, bits)), 2) << 24) ^ (init << len(bits))
+        for shift in range(value.bit_length() - 25, -1, -1):
+            if value >> (shift + 24) & 1:
+                value ^= g << shift
+        crc = coding.crc_bits(bits, tables.crc_poly_a(), init)
+        assert int("".join(map(str, crc)), 2) == value
+
+
+@check
+def crc_start_value_rejects_zero_blocks():
+    assert tables.crc_init_a() == 0xFFFFFF and tables.crc_init_b() == 0xFFFFFF
+    for poly in (tables.crc_poly_a(), tables.crc_poly_b()):
+        zeros = np.zeros(6144, dtype=np.uint8)
+        assert not coding.crc_ok(zeros, poly)
+        assert coding.crc_ok(zeros, poly, 0)
+    # one code block with fillers: its check starts after them, a check over them fails
+    seg = coding.segment(1008, 2, 10)
+    assert seg.num_cb == 1 and seg.filler == 24
+    block = coding.code_blocks(np.ones(1008, dtype=np.uint8))[0]
+    assert coding.code_block_crc_ok(block, seg, 0)
+    assert not coding.crc_ok(block, tables.crc_poly_a())
+    hard = np.stack([block, np.zeros_like(block)])
+    assert list(tdec_fixed.crc_pass(hard, False, seg.filler, tables.crc_poly_a(),
+                                    tables.crc_poly_b())) == [True, False]
+    assert list(tdec_fixed.crc_pass(hard, False, seg.filler, tables.crc_poly_a(),
+                                    tables.crc_poly_b(), init_a=0)) == [False, True]
 
 
 @check

@@ -44,6 +44,15 @@ def crc_poly_b():
     return 0x800063
 
 
+# start values of the crc register, the CRC_INIT_A and CRC_INIT_B reset values
+def crc_init_a():
+    return 0xFFFFFF
+
+
+def crc_init_b():
+    return 0xFFFFFF
+
+
 def seeds():
     generator = random.Random(0x4D484244)
     return [generator.getrandbits(31) for _ in range(16)]

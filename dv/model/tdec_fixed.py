@@ -90,14 +90,27 @@ def syndromes(length, poly):
     return _syndromes[key]
 
 
-def crc_pass(hard, multi_block, filler, poly_a, poly_b):
+_start_terms = {}
+
+
+def start_term(length, poly, init):
+    """Register after `length` zero bits from the start value, which every remainder adds."""
+    key = (length, poly, init)
+    if key not in _start_terms:
+        _start_terms[key] = coding.crc_register(np.zeros(length, dtype=np.uint8), poly, init)
+    return _start_terms[key]
+
+
+def crc_pass(hard, multi_block, filler, poly_a, poly_b, init_a=None, init_b=None):
     if multi_block:
         bits, poly = hard, poly_b
+        init = tables.crc_init_b() if init_b is None else init_b
     else:
         bits, poly = hard[:, filler:], poly_a
+        init = tables.crc_init_a() if init_a is None else init_a
     table = syndromes(bits.shape[1], poly)
     remainder = np.bitwise_xor.reduce(np.where(bits != 0, table, 0), axis=1)
-    return remainder == 0
+    return (remainder ^ start_term(bits.shape[1], poly, init)) == 0
 
 
 # metric arithmetic

@@ -5,6 +5,8 @@ module mh_crc_matrix
     input  logic                  i_rst_n,
     input  logic      [CRC_W-1:0] i_poly_a,
     input  logic      [CRC_W-1:0] i_poly_b,
+    input  logic      [CRC_W-1:0] i_init_a,
+    input  logic      [CRC_W-1:0] i_init_b,
     output crc_mats_t             o_mats_a,
     output crc_mats_t             o_mats_b,
     output logic                  o_valid
@@ -24,6 +26,8 @@ module mh_crc_matrix
   logic      [STEP_CNT_W-1:0]            step_r;
   logic      [   N_POLYS-1:0][CRC_W-1:0] poly_r;
   logic      [   N_POLYS-1:0][CRC_W-1:0] poly_in;
+  logic      [   N_POLYS-1:0][CRC_W-1:0] init_r;
+  logic      [   N_POLYS-1:0][CRC_W-1:0] init_in;
   crc_mat_t  [   N_POLYS-1:0]            work_r;
   crc_mats_t [   N_POLYS-1:0]            mats_r;
   logic                                  valid_r;
@@ -31,7 +35,9 @@ module mh_crc_matrix
 
   assign poly_in[0] = i_poly_a;
   assign poly_in[1] = i_poly_b;
-  assign changed = (poly_in != poly_r);
+  assign init_in[0] = i_init_a;
+  assign init_in[1] = i_init_b;
+  assign changed = (poly_in != poly_r) || (init_in != init_r);
 
   // one serial crc step applied to every column at once
   function automatic crc_mat_t step_matrix(input crc_mat_t mat, input logic [CRC_W-1:0] poly,
@@ -45,6 +51,20 @@ module mh_crc_matrix
       if (poly[r]) next[r] = next[r] ^ feedback;
     end
     return next;
+  endfunction
+
+  // eight serial steps with zero input undone, which needs the D^0 coefficient set
+  function automatic logic [CRC_W-1:0] back_byte(input logic [CRC_W-1:0] state,
+                                                 input logic [CRC_W-1:0] poly);
+    logic [CRC_W-1:0] value;
+    logic             feedback;
+    value = state;
+    for (int i = 0; i < CRC_HALF; i++) begin
+      feedback = value[0];
+      value = (value ^ (feedback ? poly : '0)) >> 1;
+      value[CRC_W-1] = feedback;
+    end
+    return value;
   endfunction
 
   function automatic crc_mat_t identity_matrix();
@@ -84,10 +104,18 @@ module mh_crc_matrix
       case (state_r)
         S_START: begin
           poly_r[p] <= poly_in[p];
+          init_r[p] <= init_in[p];
           work_r[p] <= identity_matrix();
         end
         S_STEP: begin
           work_r[p] <= step_matrix(work_r[p], poly_r[p], step_r);
+          if (step_r == '0) begin
+            mats_r[p].init <= init_r[p];
+            mats_r[p].filler_init[0] <= init_r[p];
+          end else if (step_r < STEP_CNT_W'(CRC_FILLER_BYTES)) begin
+            mats_r[p].filler_init[step_r[CRC_FILLER_IDX_W-1:0]] <=
+                back_byte(mats_r[p].filler_init[step_r[CRC_FILLER_IDX_W-1:0]-1'b1], poly_r[p]);
+          end
           if (step_r == STEP_CNT_W'(CRC_HALF)) mats_r[p].half <= work_r[p];
           if (step_r == STEP_CNT_W'(CRC_STEP - 1))
             mats_r[p].full <= step_matrix(work_r[p], poly_r[p], step_r);
@@ -107,7 +135,8 @@ module mh_crc_matrix
   a_valid_only_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> state_r != S_STEP);
   a_poly_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != S_START |=> $stable(poly_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != S_START |=> $stable(poly_r) && $stable(init_r));
 `endif
 
 endmodule

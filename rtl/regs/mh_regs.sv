@@ -94,7 +94,9 @@ module mh_regs
     output logic [   N_RV-1:0][RV_COL_W-1:0] o_rv_col,
     output logic [N_SEEDS-1:0][  SEED_W-1:0] o_seed,
     output logic [ POLY_W-1:0]               o_crc_poly_a,
-    output logic [ POLY_W-1:0]               o_crc_poly_b
+    output logic [ POLY_W-1:0]               o_crc_poly_b,
+    output logic [ POLY_W-1:0]               o_crc_init_a,
+    output logic [ POLY_W-1:0]               o_crc_init_b
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -148,6 +150,8 @@ module mh_regs
   logic                                        parity_arm_r;
   logic        [     POLY_W-1:0]               poly_a_r;
   logic        [     POLY_W-1:0]               poly_b_r;
+  logic        [     POLY_W-1:0]               init_a_r;
+  logic        [     POLY_W-1:0]               init_b_r;
   logic        [           31:0]               stat_jobs_r;
   logic        [           31:0]               stat_crc_fail_r;
   logic        [           31:0]               stat_killed_r;
@@ -193,6 +197,8 @@ module mh_regs
   logic                                        w_parity_inject;
   logic                                        w_poly_a;
   logic                                        w_poly_b;
+  logic                                        w_init_a;
+  logic                                        w_init_b;
   logic                                        w_car;
   logic                                        w_rv_col;
   logic                                        w_colperm;
@@ -278,6 +284,8 @@ module mh_regs
     w_parity_inject = 1'b0;
     w_poly_a = 1'b0;
     w_poly_b = 1'b0;
+    w_init_a = 1'b0;
+    w_init_b = 1'b0;
     if (wr_stage_r) begin
       case ({
         wr_addr_r, 2'b00
@@ -303,6 +311,8 @@ module mh_regs
         A_PARITY_INJECT: w_parity_inject = 1'b1;
         A_CRC_POLY_A: w_poly_a = 1'b1;
         A_CRC_POLY_B: w_poly_b = 1'b1;
+        A_CRC_INIT_A: w_init_a = 1'b1;
+        A_CRC_INIT_B: w_init_b = 1'b1;
         default: ;
       endcase
     end
@@ -362,6 +372,8 @@ module mh_regs
       parity_arm_r <= 1'b0;
       poly_a_r <= POLY_A_RESET;
       poly_b_r <= POLY_B_RESET;
+      init_a_r <= CRC_INIT_RESET;
+      init_b_r <= CRC_INIT_RESET;
       stat_jobs_r <= '0;
       stat_crc_fail_r <= '0;
       stat_killed_r <= '0;
@@ -418,6 +430,8 @@ module mh_regs
 
       if (w_poly_a) poly_a_r <= POLY_W'(merge(32'(poly_a_r), wdata, wmask));
       if (w_poly_b) poly_b_r <= POLY_W'(merge(32'(poly_b_r), wdata, wmask));
+      if (w_init_a) init_a_r <= POLY_W'(merge(32'(init_a_r), wdata, wmask));
+      if (w_init_b) init_b_r <= POLY_W'(merge(32'(init_b_r), wdata, wmask));
 
       if (i_stat_job) stat_jobs_r <= stat_jobs_r + 1'b1;
       if (i_stat_crc_fail) stat_crc_fail_r <= stat_crc_fail_r + 1'b1;
@@ -546,6 +560,8 @@ module mh_regs
       A_STAT_CB: rd_word = stat_cb_r;
       A_CRC_POLY_A: rd_word[POLY_W-1:0] = poly_a_r;
       A_CRC_POLY_B: rd_word[POLY_W-1:0] = poly_b_r;
+      A_CRC_INIT_A: rd_word[POLY_W-1:0] = init_a_r;
+      A_CRC_INIT_B: rd_word[POLY_W-1:0] = init_b_r;
       default: begin
         if (rd_addr_r[AXIL_ADDR_W-1:7] == 9'd1) begin
           case (rd_addr_r[4:2])
@@ -600,6 +616,8 @@ module mh_regs
   assign o_parity_arm = parity_arm_r;
   assign o_crc_poly_a = poly_a_r;
   assign o_crc_poly_b = poly_b_r;
+  assign o_crc_init_a = init_a_r;
+  assign o_crc_init_b = init_b_r;
   assign o_rv_col = rv_col_r;
   assign o_colperm = colperm_r;
   assign o_seed = seed_r;

@@ -54,6 +54,8 @@ package mh_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] A_STAT_CB = 16'h010C;
   localparam logic [AXIL_ADDR_W-1:0] A_CRC_POLY_A = 16'h0200;
   localparam logic [AXIL_ADDR_W-1:0] A_CRC_POLY_B = 16'h0204;
+  localparam logic [AXIL_ADDR_W-1:0] A_CRC_INIT_A = 16'h0208;
+  localparam logic [AXIL_ADDR_W-1:0] A_CRC_INIT_B = 16'h020C;
 
   // carrier block at 0x0080, 0x20 bytes per carrier
   localparam logic [2:0] CR_CTRL = 3'd0;
@@ -73,5 +75,6 @@ package mh_regs_pkg;
   localparam logic [31:0] CAR_GAP_RESET = 32'h0000_0100;
   localparam logic [POLY_W-1:0] POLY_A_RESET = 24'h864CFB;
   localparam logic [POLY_W-1:0] POLY_B_RESET = 24'h800063;
+  localparam logic [POLY_W-1:0] CRC_INIT_RESET = 24'hFFFFFF;
 
 endpackage

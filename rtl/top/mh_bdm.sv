@@ -114,10 +114,12 @@ module mh_bdm
   logic [N_SEEDS-1:0][30:0] seed;
   logic [23:0] crc_poly_a;
   logic [23:0] crc_poly_b;
+  logic [23:0] crc_init_a;
+  logic [23:0] crc_init_b;
   mh_crc_pkg::crc_mats_t crc_mats_a;
   mh_crc_pkg::crc_mats_t crc_mats_b;
-  // matrices settle 18 cycles after a polynomial write; the host writes
-  // polynomials only while no job is in a slot
+  // matrices settle 18 cycles after a polynomial or start value write; the host
+  // writes them only while no job is in a slot
   /* verilator lint_off UNUSEDSIGNAL */
   logic crc_mats_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -351,7 +353,9 @@ module mh_bdm
       .o_rv_col(rv_col),
       .o_seed(seed),
       .o_crc_poly_a(crc_poly_a),
-      .o_crc_poly_b(crc_poly_b)
+      .o_crc_poly_b(crc_poly_b),
+      .o_crc_init_a(crc_init_a),
+      .o_crc_init_b(crc_init_b)
   );
 
   mh_ctl #(
@@ -663,6 +667,8 @@ module mh_bdm
       .i_rst_n(i_rst_n),
       .i_poly_a(crc_poly_a),
       .i_poly_b(crc_poly_b),
+      .i_init_a(crc_init_a),
+      .i_init_b(crc_init_b),
       .o_mats_a(crc_mats_a),
       .o_mats_b(crc_mats_b),
       .o_valid(crc_mats_valid)

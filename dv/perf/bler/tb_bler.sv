@@ -57,6 +57,8 @@ module tb_bler;
       .i_rst_n (i_rst_n),
       .i_poly_a(24'h864CFB),
       .i_poly_b(24'h800063),
+      .i_init_a(24'hFFFFFF),
+      .i_init_b(24'hFFFFFF),
       .o_mats_a(mats_a),
       .o_mats_b(mats_b),
       .o_valid (mats_valid)

@@ -5,6 +5,8 @@ import sys
 
 POLY_A = 0x864CFB
 POLY_B = 0x800063
+INIT_A = 0xFFFFFF
+INIT_B = 0xFFFFFF
 Z = 6144
 
 
@@ -22,8 +24,8 @@ def block_sizes():
     return sizes
 
 
-def crc24(bits, poly):
-    state = 0
+def crc24(bits, poly, init):
+    state = init
     for b in bits:
         feedback = ((state >> 23) & 1) ^ b
         state = (state << 1) & 0xFFFFFF
@@ -32,8 +34,8 @@ def crc24(bits, poly):
     return state
 
 
-def crc_bits(bits, poly):
-    crc = crc24(bits, poly)
+def crc_bits(bits, poly, init):
+    crc = crc24(bits, poly, init)
     return [(crc >> (23 - i)) & 1 for i in range(24)]
 
 
@@ -64,9 +66,9 @@ KILLS = ["none", "input", "last_aw", "last_w", "input_done"]
 
 
 def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
-             kill="none"):
+             kill="none", zero_decisions=False):
     tb = [rng.getrandbits(1) for _ in range(tb_size)]
-    stream = tb + crc_bits(tb, POLY_A)
+    stream = tb + crc_bits(tb, POLY_A, INIT_A)
     sizes, filler = segment(tb_size)
     c = len(sizes)
     blocks = []
@@ -77,22 +79,29 @@ def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, erro
         bits = [0] * lead + stream[pos:pos + take]
         pos += take
         if c > 1:
-            bits += crc_bits(bits, POLY_B)
+            bits += crc_bits(bits, POLY_B, INIT_B)
         assert len(bits) == k
         blocks.append(bits)
     assert pos == len(stream)
+    if zero_decisions:
+        # every decision zero, the code block and TB CRCs included
+        blocks = [[0] * len(bits) for bits in blocks]
     if corrupt:
         # one wrong decision in the middle of the last code block
         blocks[-1][len(blocks[-1]) // 2] ^= 1
     results = []
     for r, bits in enumerate(blocks):
-        poly = POLY_B if c > 1 else POLY_A
-        results.append((int(crc24(bits, poly) == 0), int(all_zero_cb == r), rng.randint(1, 6)))
+        # the decoder's own check: the CB CRC, or the TB CRC after the fillers
+        if c > 1:
+            ok = crc24(bits, POLY_B, INIT_B) == 0
+        else:
+            ok = crc24(bits[filler:], POLY_A, INIT_A) == 0
+        results.append((int(ok), int(all_zero_cb == r), rng.randint(1, 6)))
     assembled = []
     for r, bits in enumerate(blocks):
         lead = filler if r == 0 else 0
         assembled += bits[lead:len(bits) - (24 if c > 1 else 0)]
-    tb_ok = int(crc24(assembled, POLY_A) == 0)
+    tb_ok = int(crc24(assembled, POLY_A, INIT_A) == 0)
     written = assembled[:tb_size]
     out_bytes = [int("".join(str(b) for b in written[8 * j:8 * j + 8]), 2) for j in range(tb_size // 8)]
     cb_ok = sum(ok << r for r, (ok, _, _) in enumerate(results))
@@ -123,7 +132,13 @@ def main():
         make_job(rng, 53, 2000, 0x01000B0000),
         make_job(rng, 54, 608, 0x01000C0000, kill="input_done"),
         make_job(rng, 55, 16, 0x01000D0000),
+        make_job(rng, 56, 608, 0x01000E0000, zero_decisions=True),
+        make_job(rng, 57, 15000, 0x01000F0000, zero_decisions=True),
     ]
+    # all-zero decisions pass a crc that starts from zero, and must fail here
+    for j in jobs[-2:]:
+        assert j["tb_ok"] == 0 and j["cb_ok"] == 0 and not any(j["bytes"])
+        assert crc24([0] * (j["tb_size"] + 24), POLY_A, 0) == 0
     assert jobs[0]["c"] == 1 and jobs[0]["filler"] > 0
     assert jobs[1]["c"] == 3 and jobs[1]["filler"] > 0
     with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:

@@ -9,8 +9,12 @@ module tb_crc_engine;
   logic                     i_rst_n;
   logic      [   CRC_W-1:0] poly_a;
   logic      [   CRC_W-1:0] poly_b;
+  logic      [   CRC_W-1:0] init_a;
+  logic      [   CRC_W-1:0] init_b;
   crc_mats_t                mats_a;
   crc_mats_t                mats_b;
+  crc_mats_t                mats_used;
+  int                       lead;
   logic                     mats_valid;
   logic                     select;
   logic                     clear;
@@ -27,6 +31,8 @@ module tb_crc_engine;
       .i_rst_n (i_rst_n),
       .i_poly_a(poly_a),
       .i_poly_b(poly_b),
+      .i_init_a(init_a),
+      .i_init_b(init_b),
       .o_mats_a(mats_a),
       .o_mats_b(mats_b),
       .o_valid (mats_valid)
@@ -35,7 +41,7 @@ module tb_crc_engine;
   mh_crc_engine u_engine (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_mats (select ? mats_b : mats_a),
+      .i_mats (mats_used),
       .i_clear(clear),
       .i_valid(valid),
       .i_half (half),
@@ -43,6 +49,12 @@ module tb_crc_engine;
       .o_crc  (crc),
       .o_zero (zero)
   );
+
+  // a case with leading zero bytes starts from the matching filler start value
+  always_comb begin
+    mats_used = select ? mats_b : mats_a;
+    if (lead != 0) mats_used.init = mats_used.filler_init[lead];
+  end
 
   initial i_clk = 1'b0;
   always #1 i_clk = ~i_clk;
@@ -78,11 +90,21 @@ module tb_crc_engine;
     int value;
     int half_in;
     int n_checked;
+    int n_zero_blocks;
+    int n_lead;
+    int zero_block;
     logic [CRC_W-1:0] next_a;
     logic [CRC_W-1:0] next_b;
+    logic [CRC_W-1:0] next_init_a;
+    logic [CRC_W-1:0] next_init_b;
     errors = 0;
     cycle = 0;
     n_checked = 0;
+    n_zero_blocks = 0;
+    n_lead = 0;
+    lead = 0;
+    init_a = 24'hFFFFFF;
+    init_b = 24'hFFFFFF;
     i_rst_n = 1'b0;
     poly_a = 24'h864CFB;
     poly_b = 24'h800063;
@@ -101,10 +123,14 @@ module tb_crc_engine;
     void'($fscanf(fd, "%d", n_cases));
     wait_matrices();
     for (int c = 0; c < n_cases; c++) begin
-      void'($fscanf(fd, "%h %h %d %d %h", next_a, next_b, select, n_words, expected));
-      if (next_a != poly_a || next_b != poly_b) begin
+      void'($fscanf(fd, "%h %h %h %h %d %d %d %d %h", next_a, next_b, next_init_a, next_init_b,
+                    select, lead, zero_block, n_words, expected));
+      if (next_a != poly_a || next_b != poly_b || next_init_a != init_a || next_init_b != init_b)
+      begin
         poly_a <= next_a;
         poly_b <= next_b;
+        init_a <= next_init_a;
+        init_b <= next_init_b;
         wait_matrices();
       end
       // odd cases clear in the cycle of the first word
@@ -132,10 +158,24 @@ module tb_crc_engine;
         $display("ERROR: case %0d crc %06x expected %06x", c, crc, expected);
         errors++;
       end
+      // an all-zero block must fail from a non-zero start
+      if (zero_block != 0 && (select ? init_b : init_a) != '0) begin
+        if (zero !== 1'b0) begin
+          $display("ERROR: case %0d all-zero block passes the check", c);
+          errors++;
+        end
+        n_zero_blocks++;
+      end
+      if (lead != 0) n_lead++;
       n_checked++;
     end
     $fclose(fd);
-    $display("checked %0d cases, %0d errors", n_checked, errors);
+    $display("checked %0d cases (%0d all-zero blocks, %0d with leading fillers), %0d errors",
+             n_checked, n_zero_blocks, n_lead, errors);
+    if (n_zero_blocks == 0 || n_lead == 0) begin
+      $display("ERROR: no all-zero or leading-filler case");
+      errors++;
+    end
     if (errors == 0 && n_checked == n_cases && n_cases > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

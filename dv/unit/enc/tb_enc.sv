@@ -202,6 +202,8 @@ module tb_enc;
       .i_rst_n (i_rst_n),
       .i_poly_a(poly_a[23:0]),
       .i_poly_b(poly_b[23:0]),
+      .i_init_a(24'hFFFFFF),
+      .i_init_b(24'hFFFFFF),
       .o_mats_a(mats_a),
       .o_mats_b(mats_b),
       .o_valid (mats_valid)

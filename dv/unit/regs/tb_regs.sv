@@ -79,6 +79,8 @@ module tb_regs;
   logic [15:0][30:0] seed;
   logic [23:0] poly_a;
   logic [23:0] poly_b;
+  logic [23:0] init_a;
+  logic [23:0] init_b;
 
   mh_regs #(
       .ENABLE_256QAM(1'b1),
@@ -153,7 +155,9 @@ module tb_regs;
       .o_rv_col(rv_col),
       .o_seed(seed),
       .o_crc_poly_a(poly_a),
-      .o_crc_poly_b(poly_b)
+      .o_crc_poly_b(poly_b),
+      .o_crc_init_a(init_a),
+      .o_crc_init_b(init_b)
   );
 
   int errors = 0;
@@ -251,6 +255,8 @@ module tb_regs;
     add_rw("PARITY_INJECT", 16'h0078, 32'h0, 32'h0000_0103);
     add_rw("CRC_POLY_A", 16'h0200, 32'h0086_4CFB, 32'h00FF_FFFF);
     add_rw("CRC_POLY_B", 16'h0204, 32'h0080_0063, 32'h00FF_FFFF);
+    add_rw("CRC_INIT_A", 16'h0208, 32'h00FF_FFFF, 32'h00FF_FFFF);
+    add_rw("CRC_INIT_B", 16'h020C, 32'h00FF_FFFF, 32'h00FF_FFFF);
     for (int c = 0; c < 4; c++) begin
       logic [15:0] b;
       b = 16'h0080 + 16'(32 * c);
@@ -335,7 +341,7 @@ module tb_regs;
       16'h007C,
       16'h009C,
       16'h0110,
-      16'h0208,
+      16'h01FC,
       16'h0220,
       16'h0340,
       16'h06F0,
@@ -422,6 +428,8 @@ module tb_regs;
     foreach (ro_regs[i]) expect_read(ro_regs[i].addr, ro_regs[i].reset);
     check("poly_a out", 32'(poly_a), 32'h86_4CFB);
     check("poly_b out", 32'(poly_b), 32'h80_0063);
+    check("init_a out", 32'(init_a), 32'hFF_FFFF);
+    check("init_b out", 32'(init_b), 32'hFF_FFFF);
     check("dec cap", 32'(dec_cfg.iter_cap), 32'd6);
     check("dec scale", 32'(dec_cfg.ext_scale), 32'd6);
     check("dec early", 32'(dec_cfg.early_stop), 32'd1);
@@ -463,6 +471,10 @@ module tb_regs;
     check("toff sign", 32'(unsigned'(car_cfg[2].timing_offset)), 32'h0000_FC00);
     axil_write(16'h00AC, 32'hDEAD_BEEF);
     check("nco", car_cfg[1].nco_freq, 32'hDEAD_BEEF);
+    axil_write(16'h0208, 32'h0012_3456);
+    axil_write(16'h020C, 32'h0065_4321);
+    check("init_a", 32'(init_a), 32'h12_3456);
+    check("init_b", 32'(init_b), 32'h65_4321);
 
     // byte strobes
     axil_write(16'h008C, 32'h1111_1111);
