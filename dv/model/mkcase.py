@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import contextlib
 import os
 import sys
 from dataclasses import dataclass
@@ -54,6 +55,7 @@ class Entry:
     flags_mask: int = rx.FLAG_MASK
     expect: tuple = None
     out: bytes = b""
+    alternative: tuple = None
 
 
 class CarrierPlan:
@@ -89,6 +91,7 @@ class CaseBuilder:
         self.stat_cb = 0
         self.irq = 0
         self.watchdog = None
+        self.crc_init = (tables.crc_init_a(), tables.crc_init_b())
 
     # stimulus
 
@@ -108,11 +111,11 @@ class CaseBuilder:
         self.entries.append(entry)
         return entry
 
-    def transmit(self, entry, tb_bits=None):
+    def transmit(self, entry, tb_bits=None, coded=None):
         desc = entry.desc
         if tb_bits is None:
             tb_bits = self.rng.integers(0, 2, desc.tb_size, dtype=np.uint8)
-        entry.tx = rx.transmit(desc, tb_bits)
+        entry.tx = rx.transmit(desc, tb_bits, coded=coded)
         grid = self.carriers[desc.carrier].grids[entry.stream_index]
         grid.place_job(desc.rb_start, desc.num_rb, entry.tx.symbols, desc.zc_root, desc.n_cs)
         return entry.tx
@@ -221,10 +224,9 @@ class CaseBuilder:
             if mode != "RETX":
                 raise AssertionError("%s: only a RETX job fetches" % self.name)
 
-            # the flag says the job did not combine, so RETX is left open
+            # the failed read is on code block 0, so nothing was combined and RETX is clear
             mode = "NEW"
             flags = (flags & ~rx.RETX) | rx.FETCH_ERROR
-            entry.flags_mask &= ~rx.RETX
         stored = None
         if mode == "RETX":
             stored = self.table.entries[desc.harq_proc].buffers
@@ -259,8 +261,8 @@ class CaseBuilder:
         """Outcome of the job's own transmission without stored values, for checking a case."""
         return rx.decode_soft(entry.desc, self.receive(entry), self.config).status
 
-    def kill(self, entry, status):
-        """A job ended before its decode: no output, process invalidated."""
+    def kill(self, entry, status, in_flight=False):
+        """A job ended before its decode, or in flight: no output, process invalidated."""
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
@@ -269,10 +271,8 @@ class CaseBuilder:
         self.irq |= IRQ_CPL
         if entry.mode in ("NEW", "RETX"):
             self.harq_areas(entry)
-
-        # mode flags of a killed job are not defined, so only the error flags are compared
-        entry.flags_mask = KILLED_FLAG_MASK
-        entry.expect = (status, KILLED_FLAG_MASK, 0, num_cb, 0, 0)
+        entry.flags_mask, flags = killed_flags(entry.mode, entry.flags, in_flight)
+        entry.expect = (status, entry.flags_mask, flags, num_cb, 0, 0)
 
     def lose(self, entry):
         """A job caught by a reset: no completion, process table cleared by the reset."""
@@ -294,9 +294,11 @@ class CaseBuilder:
 
         bus: the last error response before its completion; abort: the CAR_CTRL.ABORT write;
         late: its deadline, or its post or the last marker when the subframe was old; arm: the
-        job's first HARQ request, or the PARITY_INJECT write when it made none; watchdog: the
-        job's first HARQ request plus DEC_WATCHDOG; delay: its completion in the run without
-        the fault; dependent: no measure, and not compared with that run."""
+        parity flag of the memory named by value (0 staging, else decoder); watchdog: the
+        decoder's watchdog flag; cap: the end of the decode of its last code block; delay: its
+        completion in the run without the fault; dependent: no measure, and not compared with
+        that run. The flags and the decoder output are probed inside the block for this figure
+        only."""
         self.checks.append("event %d %s %d" % (self.entries.index(entry), kind, value))
 
     def status_checks(self):
@@ -323,6 +325,8 @@ class CaseBuilder:
 
         write("CRC_POLY_A", 0, tables.crc_poly_a())
         write("CRC_POLY_B", 0, tables.crc_poly_b())
+        write("CRC_INIT_A", 0, self.crc_init[0])
+        write("CRC_INIT_B", 0, self.crc_init[1])
         for index, k in enumerate(tables.block_sizes()):
             write("QPP", index, tables.qpp_register(k))
         for index, value in enumerate(tables.colperm()):
@@ -379,8 +383,11 @@ class CaseBuilder:
         with open(os.path.join(folder, "expect.txt"), "w") as handle:
             for index, entry in enumerate(self.entries):
                 status, mask, flags, num_cb, cb_ok, out_bytes = entry.expect
-                handle.write("%d %02x %02x %d %08x %d\n" % (status, mask, flags, num_cb,
-                                                           cb_ok, out_bytes))
+                handle.write("%d %02x %02x %d %08x %d" % (status, mask, flags, num_cb, cb_ok,
+                                                         out_bytes))
+                if entry.alternative is not None:
+                    handle.write(" %d %02x %02x" % entry.alternative)
+                handle.write("\n")
                 if out_bytes:
                     with open(os.path.join(folder, "out%d.txt" % index), "w") as out:
                         out.write("".join("%02x\n" % byte for byte in entry.out))
@@ -407,6 +414,30 @@ class CaseBuilder:
         # the same case without the fault, for the jobs that the fault must leave alone
         if self.reference is not None:
             self.reference.write(os.path.join(folder, "ref"))
+
+
+@contextlib.contextmanager
+def crc_start_values(init_a, init_b):
+    """The model's CRCs from other start values, for a case that loads them into the block."""
+    saved = tables.crc_init_a, tables.crc_init_b
+    tables.crc_init_a = lambda: init_a
+    tables.crc_init_b = lambda: init_b
+    try:
+        yield
+    finally:
+        tables.crc_init_a, tables.crc_init_b = saved
+
+
+def killed_flags(mode, flags, in_flight):
+    """Mask and value of a killed job's flags.
+
+    NO_STORED_DATA and DISABLED follow from the acquire. RETX says that the job combined, which
+    a job killed before its decode never did; a RETX job killed in flight may have combined some
+    of its code blocks, so RETX is left open there."""
+    mask = KILLED_FLAG_MASK | rx.NO_STORED_DATA | rx.DISABLED | rx.RETX
+    if in_flight and mode == "RETX":
+        mask &= ~rx.RETX
+    return mask, flags & (rx.NO_STORED_DATA | rx.DISABLED)
 
 
 def default_channel(seed, snr_db=SNR_DB, cfo_hz=1200.0, delay=3):
@@ -677,7 +708,7 @@ def case_qam64(seed):
     return b
 
 
-def case_abort_waiting(seed):
+def case_abort_waiting(seed, fault=True):
     b = CaseBuilder("abort_waiting", seed)
     b.add_carrier(0, 410, 5, default_channel(seed))
     first = decode_job(b, stream_index=1, tb_size=1000, num_rb=6, rb_start=8, proc=20, ndi=1,
@@ -693,6 +724,9 @@ def case_abort_waiting(seed):
     retx = decode_job(b, stream_index=4, tb_size=1000, num_rb=6, rb_start=80, proc=20, ndi=1,
                       root=67, n_cs=4, seed_idx=11, after_cpl=4)
     tx = b.transmit(first)
+    b.transmit(waiting[0], tx.tb_bits)
+    for entry in waiting[1:]:
+        b.transmit(entry)
     b.transmit(retx, tx.tb_bits)
     b.render()
 
@@ -702,6 +736,13 @@ def case_abort_waiting(seed):
         b.admit(entry)
     if waiting[0].mode != "RETX":
         raise AssertionError("abort_waiting: the first waiting job must hold process 20 as RETX")
+    b.check_status = True
+    if not fault:
+        for entry in waiting:
+            b.complete(entry)
+        b.admit(retx)
+        b.complete(retx)
+        return b
 
     # the abort comes well after the three waiting jobs were admitted and long before subframe 414
     b.action_pause(b.subframe_cycles() // 3, after_cpl=1)
@@ -715,7 +756,8 @@ def case_abort_waiting(seed):
     result = b.complete(retx)
     if result.status != rx.OK or result.flags & rx.RETX or not result.flags & rx.NO_STORED_DATA:
         raise AssertionError("abort_waiting: the retransmission must run NEW and pass")
-    b.check_status = True
+    b.event(retx, "dependent")
+    b.reference = case_abort_waiting(seed, fault=False)
     b.notes.append("job 0 (process 20, NDI 1, subframe 411) passes and leaves process 20"
                    " VALID; jobs 1 to 3 are posted after its completion and wait for subframe"
                    " 414, job 1 as a RETX on process 20; CAR_CTRL.ABORT is written a third of"
@@ -726,30 +768,39 @@ def case_abort_waiting(seed):
     return b
 
 
-def case_late_waiting(seed):
+def case_late_waiting(seed, fault=True):
     b = CaseBuilder("late_waiting", seed)
     b.add_carrier(0, 960, 4, default_channel(seed))
     first = decode_job(b, stream_index=1, tb_size=1496, num_rb=8, rb_start=12, proc=60, ndi=1,
                        root=17, seed_idx=13)
     late = decode_job(b, stream_index=3, tb_size=1496, num_rb=8, rb_start=12, proc=60, ndi=1,
                       rv=1, root=17, seed_idx=13, after_cpl=1)
-    late.deadline_rel = 20000
+    if fault:
+        late.deadline_rel = 20000
     after = decode_job(b, stream_index=3, tb_size=1496, num_rb=10, rb_start=40, proc=60, ndi=1,
                        root=23, n_cs=7, seed_idx=13, after_cpl=2)
     tx = b.transmit(first)
+    b.transmit(late, tx.tb_bits)
     b.transmit(after, tx.tb_bits)
     b.render()
 
     b.admit(first)
     b.complete(first)
     b.admit(late)
+    b.check_status = True
+    if not fault:
+        b.complete(late)
+        b.admit(after)
+        b.complete(after)
+        return b
     b.kill(late, rx.LATE)
     b.event(late, "late")
     b.admit(after)
     result = b.complete(after)
     if result.status != rx.OK or result.flags & rx.RETX:
         raise AssertionError("late_waiting: the job after the late one must run NEW and pass")
-    b.check_status = True
+    b.event(after, "dependent")
+    b.reference = case_late_waiting(seed, fault=False)
     b.notes.append("job 0 (process 60, NDI 1, subframe 961) passes and leaves process 60"
                    " VALID; job 1 retransmits on process 60 for subframe 963 with a deadline"
                    " 20000 cycles after posting, which passes while it waits, so it completes"
@@ -758,17 +809,33 @@ def case_late_waiting(seed):
     return b
 
 
-def case_late_old_subframe(seed):
+def case_late_old_subframe(seed, fault=True):
     b = CaseBuilder("late_old_subframe", seed)
     b.add_carrier(0, 1022, 4, default_channel(seed))
-    # posted at the trailing marker, so 1022 is old whether the newest subframe counts from its
-    # marker or from its last stored symbol
-    old = decode_job(b, stream_index=0, tb_size=800, num_rb=5, rb_start=0, proc=61, root=7,
-                     seed_idx=14, after_sf=5)
+
+    # The run without the fault posts a job on subframe 1 and process 59 in place of the old one.
+    # Both runs send it, so the samples of the two runs are the same.
+    current = rx.Descriptor(carrier=0, harq_proc=59, num_rb=5, rb_start=50, zc_root=7,
+                            seed_idx=14, tb_size=800)
+    if fault:
+        # posted at the trailing marker, so 1022 is old whether the newest subframe counts from
+        # its marker or from its last stored symbol
+        old = decode_job(b, stream_index=0, tb_size=800, num_rb=5, rb_start=0, proc=61, root=7,
+                         seed_idx=14, after_sf=5)
+    else:
+        old = b.post(current, after_sf=5, stream_index=3)
     after = decode_job(b, stream_index=3, tb_size=800, num_rb=5, rb_start=0, proc=61, root=7,
                        seed_idx=14, after_cpl=1, after_sf=5)
+    current.subframe = b.carriers[0].subframe_number(3)
+    b.transmit(Entry(current, stream_index=3) if fault else old)
     b.transmit(after)
     b.render()
+    b.check_status = True
+    if not fault:
+        for entry in (old, after):
+            b.admit(entry)
+            b.complete(entry)
+        return b
 
     # whether the old job acquires its process or not, process 61 ends EMPTY with NDI 0
     b.admit(old)
@@ -776,7 +843,7 @@ def case_late_old_subframe(seed):
     b.event(old, "late")
     b.admit(after)
     b.complete(after)
-    b.check_status = True
+    b.reference = case_late_old_subframe(seed, fault=False)
     b.notes.append("stream subframes 1022, 1023, 0 and 1 and the marker of 2; job 0 names"
                    " subframe 1022 and is posted after the marker of 2, four behind modulo"
                    " 1024, so it completes LATE at once; job 1 on the same process (61, NDI 0)"
@@ -875,7 +942,7 @@ def case_muted(seed):
     return b
 
 
-def case_lost_marker(seed):
+def case_lost_marker(seed, fault=True):
     b = CaseBuilder("lost_marker", seed)
     b.add_carrier(0, 150, 4, default_channel(seed))
     lost = decode_job(b, stream_index=1, tb_size=1000, num_rb=6, rb_start=10, proc=62, root=29,
@@ -888,14 +955,18 @@ def case_lost_marker(seed):
     b.transmit(lost)
     b.transmit(later)
     b.render()
-    b.lose_marker(0, 1)
-
     b.admit(lost)
     b.admit(later)
+    b.check_status = True
+    if not fault:
+        b.complete(lost)
+        b.complete(later)
+        return b
+    b.lose_marker(0, 1)
     b.kill(lost, rx.LATE)
     b.event(lost, "late")
     b.complete(later)
-    b.check_status = True
+    b.reference = case_lost_marker(seed, fault=False)
     b.notes.append("stream subframes 150 to 153 with the marker of 151 cleared (its sample"
                    " kept); ingress sees more than 30720 samples after marker 150 and"
                    " reports an overrun; no window starts without a marker, so subframe 151 is"
@@ -939,7 +1010,7 @@ def case_fetch_error(seed, fault=True):
     return b
 
 
-def case_cpl_write_error(seed):
+def case_cpl_write_error(seed, fault=True):
     b = CaseBuilder("cpl_write_error", seed)
     b.add_carrier(0, 45, 3, default_channel(seed))
     first = decode_job(b, stream_index=1, tb_size=480, num_rb=3, rb_start=2, proc=4, root=13,
@@ -952,13 +1023,17 @@ def case_cpl_write_error(seed):
     for entry in (first, second):
         entry.flags_mask |= rx.RETRIED
         b.admit(entry)
-    first.flags |= rx.RETRIED
+    if fault:
+        first.flags |= rx.RETRIED
     b.complete(first)
     b.complete(second)
-    b.event(first, "bus")
     b.check_status = True
     b.params["CPL_BASE"] = "%x" % CPL_BASE
+    if not fault:
+        return b
+    b.event(first, "bus")
     b.params["ERR_WRITE_ADDR"] = "%x" % CPL_BASE
+    b.reference = case_cpl_write_error(seed, fault=False)
     b.notes.append("the completion ring sits at %x and the first write to its entry 0 answers"
                    " SLVERR once; job 0 completes once, OK with RETRIED; job 1 is posted after"
                    " that completion, goes to entry 1 and completes OK without RETRIED"
@@ -1054,7 +1129,7 @@ def case_abort_writeback(seed, fault=True):
         return b
     b.action_pause(pause, after_cpl=1)
     b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
-    b.kill(aborted, rx.ABORTED)
+    b.kill(aborted, rx.ABORTED, in_flight=True)
     b.event(aborted, "abort")
 
     b.complete(other)
@@ -1084,7 +1159,7 @@ def case_abort_writeback(seed, fault=True):
     return b
 
 
-def case_late_decoding(seed):
+def case_late_decoding(seed, fault=True):
     b = CaseBuilder("late_decoding", seed)
 
     # a longer subframe keeps subframe 461 in the RE store until the queued job has read it
@@ -1106,15 +1181,21 @@ def case_late_decoding(seed):
     seg = coding.segment(late.desc.tb_size, late.desc.qm, late.desc.num_rb)
     decode_start = block_staged_cycles(late.desc, 0) + max(seg.sizes) // 4
     decode_end = decode_start + sum(decode_block_cycles(k, b.config.iterations) for k in seg.sizes)
-    late.deadline_rel = decode_start + decode_block_cycles(seg.sizes[0], b.config.iterations)
+    if fault:
+        late.deadline_rel = decode_start + decode_block_cycles(seg.sizes[0], b.config.iterations)
     for entry in (anchor, late, queued):
         b.admit(entry)
     b.complete(anchor)
-    b.kill(late, rx.LATE)
+    b.check_status = True
+    if not fault:
+        b.complete(late)
+        b.complete(queued)
+        return b
+    b.kill(late, rx.LATE, in_flight=True)
     b.event(late, "late")
     b.complete(queued)
-    b.check_status = True
     b.stat_cb = None
+    b.reference = case_late_decoding(seed, fault=False)
     b.notes.append("DEC_CTRL cap 15 without early stop; a QPSK job at M 4 on subframe 461"
                    " completes first; then a QPSK job at M 90 with four code blocks (TB 20000"
                    " bits, process 17) is posted with a deadline %d cycles after posting, and a"
@@ -1319,8 +1400,8 @@ def parity_case(name, memory, seed, fault):
     b.check_status = True
     if fault:
         b.action_write("PARITY_INJECT", 0, PARITY_ARM | PARITY_MEMORIES[memory], after_cpl=1)
-        b.kill(poisoned, rx.PARITY_ERROR)
-        b.event(poisoned, "arm")
+        b.kill(poisoned, rx.PARITY_ERROR, in_flight=True)
+        b.event(poisoned, "arm", PARITY_MEMORIES[memory])
         b.irq |= IRQ_PARITY
     else:
         b.complete(poisoned)
@@ -1373,8 +1454,8 @@ def case_dec_watchdog(seed, fault=True):
     if fault:
         b.watchdog = 100
         b.action_write("DEC_WATCHDOG", 0, 0xFFFFF, after_cpl=1)
-        b.kill(stopped, rx.DECODER_TIMEOUT)
-        b.event(stopped, "watchdog", 100)
+        b.kill(stopped, rx.DECODER_TIMEOUT, in_flight=True)
+        b.event(stopped, "watchdog")
     else:
         b.complete(stopped)
     if b.complete(other).status != rx.OK:
@@ -1404,11 +1485,13 @@ def case_iter_cap(seed):
     b.admit(single)
     if b.complete(single, exact_iterations=True).status != rx.OK:
         raise AssertionError("iter_cap: the job must pass at one iteration")
+    b.event(single, "cap")
     b.config.iterations = 8
     b.action_write("DEC_CTRL", 0, b.config.dec_ctrl(), after_cpl=1)
     b.admit(eight)
     if b.complete(eight, exact_iterations=True).status != rx.OK:
         raise AssertionError("iter_cap: the job must pass at eight iterations")
+    b.event(eight, "cap")
 
     # setup writes the cap of the first job
     b.config.iterations = 1
@@ -1438,7 +1521,7 @@ def case_output_error(seed, fault=True):
     b.admit(other)
     b.check_status = True
     if fault:
-        b.kill(failing, rx.OUTPUT_ERROR)
+        b.kill(failing, rx.OUTPUT_ERROR, in_flight=True)
         b.stat_cb += 1
         b.event(failing, "bus")
         b.params["ERR_WRITE_ADDR"] = "%x" % failing.desc.out_addr
@@ -1565,6 +1648,53 @@ def case_reduced_build(seed):
     return b
 
 
+CRC_ZERO_WORD_INIT = (0x5A6B7C, 0x13579B)
+
+
+def case_crc_zero_word(seed):
+    with crc_start_values(*CRC_ZERO_WORD_INIT):
+        return zero_word_case(seed)
+
+
+def zero_word_case(seed):
+    b = CaseBuilder("crc_zero_word", seed)
+    b.check_estimates = True
+    b.add_carrier(0, 530, 2, default_channel(seed))
+    normal = decode_job(b, tb_size=1000, num_rb=6, rb_start=0, proc=28, root=29, seed_idx=6)
+    single = decode_job(b, tb_size=976, num_rb=6, rb_start=10, proc=29, root=31, n_cs=3,
+                        seed_idx=6)
+    double = decode_job(b, tb_size=8000, num_rb=50, rb_start=30, proc=30, root=311, n_cs=5,
+                        seed_idx=6)
+    b.transmit(normal)
+
+    # the all-zero codeword in place of the TB's own bits, so every soft value says 0 strongly
+    zero_word = (single, double)
+    for entry in zero_word:
+        b.transmit(entry, coded=np.zeros(144 * entry.desc.num_rb * entry.desc.qm, dtype=np.uint8))
+    b.render()
+    for entry in (normal, single, double):
+        b.admit(entry)
+    if b.complete(normal).status != rx.OK:
+        raise AssertionError("crc_zero_word: the job with its own bits must pass")
+    for entry in zero_word:
+        result = b.complete(entry)
+        if (result.status != rx.CRC_FAIL or result.cb_crc_ok or result.tb_bits.any()
+                or result.flags & rx.ALL_ZERO or result.iterations != b.config.iterations):
+            raise AssertionError("crc_zero_word: the all-zero word must fail every CRC at the cap")
+
+        # with early stop on, a block whose CRC never passes runs the whole cap
+        b.checks.append("iter %d %d" % (b.entries.index(entry), result.iterations))
+        b.event(entry, "cap")
+    b.check_status = True
+    b.notes.append("three QPSK jobs on subframe 531: TB 1000 bits at M 6 with its own bits"
+                   " passes; TB 976 bits at M 6 (C 1) and TB 8000 bits at M 50 (C 2) send the"
+                   " all-zero codeword instead of their TB, so every decision is 0 while the"
+                   " CRC start values (CRC_INIT_A %06x, CRC_INIT_B %06x) make the zero word"
+                   " fail; both complete CRC_FAIL without ALL_ZERO and, with early stop on,"
+                   " MAX_ITER at the cap of 6" % b.crc_init)
+    return b
+
+
 CASES = {
     "qpsk_k40": case_qpsk_k40,
     "qpsk_small": case_qpsk_small,
@@ -1602,6 +1732,7 @@ CASES = {
     "desc_error": case_desc_error,
     "k528": case_k528,
     "reduced_build": case_reduced_build,
+    "crc_zero_word": case_crc_zero_word,
 }
 
 

@@ -67,6 +67,8 @@ class Job:
         return start + 0.01 + 1e-4 * self.seq
 
     def release_time(self):
+        if self.end == "abort_in_flight":
+            return min(self.abort_time, self.stream + LATEST_DONE)
         if self.end == "late_waiting":
             return self.acquire_time() + 0.15
         if self.end == "late_old":
@@ -92,8 +94,8 @@ def coverage(k, e, rv):
 def systematic_share(k, covered):
     """Share of the d0 stream that a transmission carries.
 
-    A failing block needs most of it, because a decoder fed mostly parity can settle on the
-    all-zero word, which passes a CRC that starts from zero."""
+    A failing block carries most of it, so that a decoder fed mostly parity is not left to
+    settle on some other codeword."""
     return sum(1 for index in covered if index < k + 4) / float(k + 4)
 
 
@@ -129,7 +131,10 @@ class Planner:
                 self.free_rb[(carrier, s)] = [(0, 100)]
         self.b.params["SAMPLE_PERIOD"] = SAMPLE_PERIOD
         self.b.params["BACKPRESSURE"] = int(self.rng.choice([30, 50] if encode else [0, 10, 30, 50]))
-        self.b.params["DRAM_LATENCY"] = int(self.rng.choice([40, 120, 200, 300]))
+        # every burst draws its latency from this range
+        low = int(self.rng.choice([40, 80, 120]))
+        self.b.params["DRAM_LATENCY"] = low
+        self.b.params["DRAM_LATENCY_MAX"] = low + int(self.rng.choice([60, 180, 260]))
 
     # resources
 
@@ -415,10 +420,16 @@ class Planner:
         return None
 
     def plan_abort(self):
-        """Carrier abort a third into a subframe, on a carrier with a quiet subframe before."""
-        marker = int(self.rng.integers(2, STREAM_SUBFRAMES))
+        """Carrier abort early in a subframe, while the jobs of the subframe before last run."""
+        marker = int(self.rng.integers(3, STREAM_SUBFRAMES))
         carrier = int(self.rng.integers(0, 4))
-        self.abort = (carrier, marker + ACTION_OFFSET, marker)
+
+        # prefer a carrier with jobs of its own in flight
+        running = [job.carrier for job in self.jobs if job.kind == "decode" and job.dep is None
+                   and job.end in (None, "output_error") and job.stream == marker - 2]
+        if running:
+            carrier = int(self.rng.choice(running))
+        self.abort = (carrier, marker + float(self.rng.uniform(0.02, LOAD)), marker)
 
     def apply_abort(self):
         if self.abort is None:
@@ -434,21 +445,28 @@ class Planner:
                     continue
                 keep.append(job)
                 continue
-            if job.stream == marker - 2 or (job.dep is not None and job.post <= marker):
+            if job.dep is not None and job.post <= marker:
                 continue
             keep.append(job)
         dropped = set(id(job) for job in self.jobs) - set(id(job) for job in keep)
         keep = [job for job in keep if job.dep is None or id(job.dep) not in dropped]
         self.jobs = keep
         for job in self.jobs:
-            if (job.carrier == carrier and job.kind == "decode"
-                    and job.end in (None, "output_error")
-                    and job.post <= marker and job.stream + EARLIEST_DONE > at):
+            if (job.carrier != carrier or job.kind != "decode"
+                    or job.end not in (None, "output_error")):
+                continue
+
+            # the jobs of the subframe before last are in flight or done at the abort
+            if job.stream == marker - 2:
+                job.end = "abort_in_flight"
+            elif job.post <= marker and job.stream + EARLIEST_DONE > at:
                 job.end = "aborted"
-                job.abort_time = at
-                job.write_error_cb = None
-                job.fetch_error_cb = None
-        aborted = set(id(job) for job in self.jobs if job.end == "aborted")
+            else:
+                continue
+            job.abort_time = at
+            job.write_error_cb = None
+            job.fetch_error_cb = None
+        aborted = set(id(job) for job in self.jobs if job.end in ("aborted", "abort_in_flight"))
         self.jobs = [job for job in self.jobs if job.dep is None or id(job.dep) not in aborted]
 
     # whole plan
@@ -615,12 +633,15 @@ class Planner:
         entry = job.entry
         if job.end in ("late_waiting", "late_old"):
             b.kill(entry, rx.LATE)
+            b.event(entry, "late")
             return
         if job.end == "aborted":
             b.kill(entry, rx.ABORTED)
+            b.event(entry, "abort")
             return
         if job.end == "output_error":
-            b.kill(entry, rx.OUTPUT_ERROR)
+            b.kill(entry, rx.OUTPUT_ERROR, in_flight=True)
+            b.event(entry, "bus")
             return
 
         desc = entry.desc
@@ -635,8 +656,10 @@ class Planner:
             for r in range(job.fetch_error_cb, len(stored)):
                 stored[r] = np.zeros_like(stored[r])
             flags |= rx.FETCH_ERROR
-            entry.flags_mask &= ~rx.RETX
-            flags &= ~rx.RETX
+
+            # the blocks before the failed one were combined
+            if job.fetch_error_cb == 0:
+                flags &= ~rx.RETX
         write_error = job.write_error_cb is not None and mode != "DISABLED"
         if write_error:
             flags |= rx.WRITE_ERROR
@@ -657,6 +680,12 @@ class Planner:
         entry.out = coding.bits_to_bytes(result.tb_bits) if out_bytes else b""
         entry.expect = (result.status, entry.flags_mask, result.flags & entry.flags_mask,
                         result.num_cb, result.cb_crc_ok, out_bytes)
+        if job.end == "abort_in_flight":
+            # the process is left as if killed, and no later job of it is planned
+            mask, flags = mkcase.killed_flags(mode, entry.flags, True)
+            entry.alternative = (rx.ABORTED, mask, flags)
+            b.harq_areas(entry)
+            b.event(entry, "abort")
 
     def expect_encode(self, job):
         job.entry.tb_bits = job.tb

@@ -225,9 +225,13 @@ class TxJob:
     symbols: np.ndarray
 
 
-def transmit(desc, tb_bits, seeds=None):
+def transmit(desc, tb_bits, seeds=None, coded=None):
+    """One job's symbols; coded replaces the rate-matched bits of the TB when given."""
     seeds = tables.seeds() if seeds is None else seeds
-    coded, seg = coding.encode_tb(tb_bits, desc.qm, desc.num_rb, desc.rv)
+    encoded, seg = coding.encode_tb(tb_bits, desc.qm, desc.num_rb, desc.rv)
+    coded = encoded if coded is None else np.asarray(coded, dtype=np.uint8)
+    if len(coded) != len(encoded):
+        raise ValueError("%d coded bits for a job of %d" % (len(coded), len(encoded)))
     scramble = coding.gold(coding.c_init(seeds[desc.seed_idx], desc.subframe), len(coded))
     scrambled = coded ^ scramble
     symbols = coding.modulate(scrambled, desc.qm).reshape(12, 12 * desc.num_rb)
@@ -314,12 +318,16 @@ def decode_soft(desc, soft, config, mode="NEW", stored=None, flags=0):
         if r == 0 and seg.filler:
             decoder_in[0, :seg.filler] = coding.LLR_MAX
         f1, f2 = tables.qpp_params(k)
-        check_poly = poly_b if seg.num_cb > 1 else poly_a
-        check = (lambda bits, poly=check_poly: coding.crc_ok(bits, poly)) if config.early_stop else None
+
+        # a single code block is checked by the TB CRC, which does not cover the fillers
+        def block_ok(bits, r=r):
+            return coding.code_block_crc_ok(bits, seg, r, poly_a, poly_b)
+
+        check = block_ok if config.early_stop else None
         hard, runs = turbo.maxlog_decode(decoder_in[0], decoder_in[1], decoder_in[2], f1, f2,
                                          config.iterations, scale, check)
         max_iter = max(max_iter, runs)
-        if coding.crc_ok(hard, check_poly):
+        if block_ok(hard):
             cb_ok |= 1 << r
         blocks.append(hard)
     assert position == len(soft)

@@ -53,6 +53,7 @@ module mh_tb_dram
 
   // settings, written by the testbench before traffic
   int latency = 120;
+  int latency_max = 0;
   int backpressure = 0;
   logic [AXI_ADDR_W-1:0] err_read_addr[$];
   int err_read_left[$];
@@ -86,6 +87,14 @@ module mh_tb_dram
   longint write_cycle[logic [INDEX_W-1:0]];
   longint request_cycles[logic [INDEX_W-1:0]][$];
   longint error_cycles[$];
+  longint write_error_cycles[logic [INDEX_W-1:0]][$];
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int len;
+    bit is_write;
+    longint cycle;
+  } request_t;
+  request_t requests[$];
 
   initial begin
     o_arready = 1'b0;
@@ -186,6 +195,37 @@ module mh_tb_dram
     return found;
   endfunction
 
+  // write error responses to the burst starting at the address inside a window
+  function automatic int write_errors(input logic [AXI_ADDR_W-1:0] addr, input longint after,
+                                      input longint upto);
+    logic [INDEX_W-1:0] index;
+    int count;
+    index = addr[AXI_ADDR_W-1:5];
+    count = 0;
+    if (write_error_cycles.exists(index))
+      foreach (write_error_cycles[index][i])
+      if (write_error_cycles[index][i] > after && write_error_cycles[index][i] <= upto) count++;
+    return count;
+  endfunction
+
+  // first burst of a direction that touches an address range inside a window, -1 if none
+  function automatic longint first_burst(input logic [AXI_ADDR_W-1:0] low,
+                                         input logic [AXI_ADDR_W-1:0] high, input bit is_write,
+                                         input longint after, input longint upto);
+    foreach (requests[i])
+    if (requests[i].is_write == is_write && requests[i].cycle > after &&
+        requests[i].cycle <= upto && requests[i].addr < high &&
+        requests[i].addr + AXI_ADDR_W'((requests[i].len + 1) * BEAT_BYTES) > low)
+      return requests[i].cycle;
+    return -1;
+  endfunction
+
+  // latency of one burst, drawn between the two settings when a range is given
+  function automatic longint burst_latency();
+    if (latency_max > latency) return longint'(latency + int'($urandom_range(latency_max - latency)));
+    return longint'(latency);
+  endfunction
+
   function automatic int outstanding();
     return read_queue.size() + write_queue.size() + resp_queue.size();
   endfunction
@@ -245,10 +285,11 @@ module mh_tb_dram
         burst.id   = i_arid;
         burst.addr = i_araddr;
         burst.len  = int'(i_arlen);
-        burst.due  = cycle + longint'(latency);
+        burst.due  = cycle + burst_latency();
         burst.err  = take_error(1'b0, i_araddr, int'(i_arlen));
         read_queue.push_back(burst);
         request_cycles[i_araddr[AXI_ADDR_W-1:5]].push_back(cycle);
+        requests.push_back('{addr: i_araddr, len: int'(i_arlen), is_write: 1'b0, cycle: cycle});
         stat_read_bursts[i_arid[AXI_ID_W-1-:2]]++;
         if (read_queue.size() > stat_max_reads) stat_max_reads = read_queue.size();
       end
@@ -260,6 +301,7 @@ module mh_tb_dram
         burst.err  = take_error(1'b1, i_awaddr, int'(i_awlen));
         write_queue.push_back(burst);
         request_cycles[i_awaddr[AXI_ADDR_W-1:5]].push_back(cycle);
+        requests.push_back('{addr: i_awaddr, len: int'(i_awlen), is_write: 1'b1, cycle: cycle});
         stat_write_bursts[i_awid[AXI_ID_W-1-:2]]++;
       end
       if (i_wvalid && o_wready) begin
@@ -282,7 +324,7 @@ module mh_tb_dram
               write_cycle[burst.addr[AXI_ADDR_W-1:5]+INDEX_W'(b)] = cycle;
             end
           staged.delete();
-          burst.due = cycle + longint'(latency);
+          burst.due = cycle + burst_latency();
           resp_queue.push_back(burst);
         end
       end
@@ -314,7 +356,10 @@ module mh_tb_dram
 
       // write responses
       if (o_bvalid && i_bready) begin
-        if (o_bresp != RESP_OKAY) error_cycles.push_back(cycle);
+        if (o_bresp != RESP_OKAY) begin
+          error_cycles.push_back(cycle);
+          write_error_cycles[resp_queue[0].addr[AXI_ADDR_W-1:5]].push_back(cycle);
+        end
         void'(resp_queue.pop_front());
       end
       if (!(o_bvalid && !i_bready)) begin

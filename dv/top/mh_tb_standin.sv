@@ -89,6 +89,8 @@ module mh_tb_standin
   localparam int R_STAT_JOBS = 'h100 / 4;
   localparam int R_CRC_POLY_A = 'h200 / 4;
   localparam int R_CRC_POLY_B = 'h204 / 4;
+  localparam int R_CRC_INIT_A = 'h208 / 4;
+  localparam int R_CRC_INIT_B = 'h20C / 4;
 
   logic [31:0] regs[WORDS];
   int fault = 0;
@@ -120,6 +122,8 @@ module mh_tb_standin
     end
     regs[R_CRC_POLY_A] = 32'h0086_4CFB;
     regs[R_CRC_POLY_B] = 32'h0080_0063;
+    regs[R_CRC_INIT_A] = 32'h00FF_FFFF;
+    regs[R_CRC_INIT_B] = 32'h00FF_FFFF;
   endfunction
 
   function automatic bit read_only(input int word);

@@ -20,6 +20,7 @@ module tb_mh_bdm #(
   int sample_period = 13;
   longint max_cycles = 2_000_000;
   int dram_latency = 120;
+  int dram_latency_max = 0;
   int backpressure = 0;
   longint reset_at = -1;
   bit reset_when_busy = 1'b0;
@@ -297,6 +298,50 @@ module tb_mh_bdm #(
       .i_rready      (blk.rready)
   );
 
+  // unit error flags and the decoder's output to mh_crc, probed for recovery figures only
+  typedef struct {
+    longint cycle;
+    int slot;
+    string source;
+  } probe_t;
+
+  probe_t probes[$];
+
+  always @(posedge clk) begin
+    if (rst_n && !use_standin) begin
+      if (u_dut.u_tdec.o_err_valid)
+        probes.push_back('{
+            cycle: tb_cycle,
+            slot: int'(u_dut.u_tdec.o_err_slot),
+            source: u_dut.u_tdec.o_err_reason == KILL_TIMEOUT ? "watchdog" :
+                u_dut.u_tdec.o_err_reason == KILL_PARITY ? "decoder parity" : "decoder error"
+        });
+      if (u_dut.u_rrec.o_parity_err_valid)
+        probes.push_back('{
+            cycle: tb_cycle,
+            slot: int'(u_dut.u_rrec.o_parity_err_slot),
+            source: "staging parity"
+        });
+      if (u_dut.u_tdec.o_bits_valid && u_dut.u_tdec.i_bits_ready && u_dut.u_tdec.o_bits.last &&
+          u_dut.u_tdec.o_bits_hdr.last_cb)
+        probes.push_back('{
+            cycle: tb_cycle,
+            slot: int'(u_dut.u_tdec.o_bits_hdr.slot),
+            source: "end of decode"
+        });
+    end
+  end
+
+  // first probe of a source and slot inside a window, -1 if none
+  function automatic longint probe_cycle(input string source, input int slot, input longint after,
+                                         input longint upto);
+    foreach (probes[i])
+    if (probes[i].source == source && probes[i].slot == slot && probes[i].cycle >= after &&
+        probes[i].cycle <= upto)
+      return probes[i].cycle;
+    return -1;
+  endfunction
+
   // case contents
   typedef struct {
     int after_cpl;
@@ -312,6 +357,10 @@ module tb_mh_bdm #(
     int num_cb;
     logic [31:0] cb_crc_ok;
     int out_bytes;
+    // a job that an abort may catch in flight ends either as above or with these
+    int alt_status;
+    logic [31:0] alt_flags_mask;
+    logic [31:0] alt_flags;
   } expect_line_t;
 
   desc_line_t descs[$];
@@ -351,6 +400,7 @@ module tb_mh_bdm #(
   int halts = 0;
   longint axil_reads = 0;
   longint axil_writes = 0;
+  longint entry_free_cycle[4096] = '{default: 0};
 
   // case checks beyond the completion fields
   typedef struct {
@@ -390,6 +440,7 @@ module tb_mh_bdm #(
   longint post_cycle[int];
   longint deadline_cycle[int];
   longint abort_cycle[N_CARRIERS] = '{default: -1};
+  logic [31:0] abort_time[N_CARRIERS];
   longint arm_cycle = -1;
   longint marker_cycles[N_CARRIERS][$];
   longint recovery_worst = -1;
@@ -626,6 +677,7 @@ module tb_mh_bdm #(
         else if (tokens[0] == "SAMPLE_PERIOD") sample_period = int'(number);
         else if (tokens[0] == "MAX_CYCLES") max_cycles = number;
         else if (tokens[0] == "DRAM_LATENCY") dram_latency = int'(number);
+        else if (tokens[0] == "DRAM_LATENCY_MAX") dram_latency_max = int'(number);
         else if (tokens[0] == "BACKPRESSURE") backpressure = int'(number);
         else if (tokens[0] == "RESET_AT_CYCLE") reset_at = number;
         else if (tokens[0] == "RESET_WHEN_BUSY") reset_when_busy = number != 0;
@@ -669,7 +721,7 @@ module tb_mh_bdm #(
       end else if (tokens.size() == 4 && tokens[0] == "event") begin
         ok = parse_dec(tokens[1], a);
         if (!parse_dec(tokens[3], b)) ok = 1'b0;
-        if (!(tokens[2] inside {"bus", "abort", "late", "arm", "watchdog", "delay", "dependent"}))
+        if (!(tokens[2] inside {"bus", "abort", "late", "arm", "watchdog", "cap", "delay", "dependent"}))
           ok = 1'b0;
         if (ok) events[int'(a)] = '{kind: tokens[2], value: b};
       end else if (tokens.size() == 6 && tokens[0] == "est") begin
@@ -806,17 +858,35 @@ module tb_mh_bdm #(
 
     void'(read_lines({case_dir, "/expect.txt"}, elines, 1'b1));
     foreach (elines[i]) begin
-      fields = $sscanf(
-          elines[i],
-          "%d %h %h %d %h %d",
-          e.status,
-          e.flags_mask,
-          e.flags,
-          e.num_cb,
-          e.cb_crc_ok,
-          e.out_bytes
-      );
-      if (fields != 6) begin
+      string tokens[$];
+      e.alt_status = -1;
+      split(elines[i], tokens);
+      if (tokens.size() == 9)
+        fields = $sscanf(
+            elines[i],
+            "%d %h %h %d %h %d %d %h %h",
+            e.status,
+            e.flags_mask,
+            e.flags,
+            e.num_cb,
+            e.cb_crc_ok,
+            e.out_bytes,
+            e.alt_status,
+            e.alt_flags_mask,
+            e.alt_flags
+        );
+      else
+        fields = $sscanf(
+            elines[i],
+            "%d %h %h %d %h %d",
+            e.status,
+            e.flags_mask,
+            e.flags,
+            e.num_cb,
+            e.cb_crc_ok,
+            e.out_bytes
+        );
+      if (fields != tokens.size() || (fields != 6 && fields != 9)) begin
         fail($sformatf("expect.txt: unparsed line '%s'", elines[i]));
         continue;
       end
@@ -937,7 +1007,9 @@ module tb_mh_bdm #(
         "STAT_KILLED",
         "STAT_CB",
         "CRC_POLY_A",
-        "CRC_POLY_B"
+        "CRC_POLY_B",
+        "CRC_INIT_A",
+        "CRC_INIT_B"
     };
     logic [15:0] unmapped[3] = '{16'h0048, 16'h004C, 16'h0FFC};
     logic [31:0] value;
@@ -1036,8 +1108,10 @@ module tb_mh_bdm #(
     cpl_cons = 0;
     have_finish = 1'b0;
     index_line.delete();
-    for (int e = 0; e < (1 << cpl_log2); e++)
+    for (int e = 0; e < (1 << cpl_log2); e++) begin
       u_dram.poke_beat(cpl_base + AXI_ADDR_W'(e * RING_ENTRY), POISON);
+      entry_free_cycle[e] = tb_cycle;
+    end
     reg_write_check("DESC_BASE_LO", 0, desc_base[31:0]);
     reg_write_check("DESC_BASE_HI", 0, 32'(desc_base[39:32]));
     reg_write_check("DESC_SIZE", 0, desc_log2);
@@ -1107,8 +1181,12 @@ module tb_mh_bdm #(
           note($sformatf("action: %s[%0d] = %h", tokens[4], index, value));
           reg_write(tokens[4], index, value);
           if (tokens[4] == "CAR_CTRL" && mh_field_get("CAR_CTRL_ABORT", value) != 0 &&
-              index < N_CARRIERS)
+              index < N_CARRIERS) begin
             abort_cycle[index] = tb_cycle;
+
+            // TIME after the write response, later than the abort took effect
+            reg_read("TIME", 0, abort_time[index]);
+          end
           if (tokens[4] == "PARITY_INJECT" && mh_field_get("PARITY_INJECT_ARM", value) != 0)
             arm_cycle = tb_cycle;
           if (tokens[4] == "DEC_WATCHDOG") watchdog_cycles = int'(value);
@@ -1274,6 +1352,23 @@ module tb_mh_bdm #(
 
     status = int'(beat_field(cpl, "CPL_STATUS"));
     flags = int'(beat_field(cpl, "CPL_FLAGS"));
+    if (e.alt_status >= 0 && status == e.alt_status && status != e.status) begin
+      e.status = e.alt_status;
+      e.flags_mask = e.alt_flags_mask;
+      e.flags = e.alt_flags;
+      e.out_bytes = 0;
+      note($sformatf("%s: ended by the abort in flight", who));
+    end
+
+    // an error response to a write of this entry must show as RETRIED
+    begin
+      int errors;
+      errors = u_dram.write_errors(cpl_base + AXI_ADDR_W'(entry * RING_ENTRY),
+                                   entry_free_cycle[entry], tb_cycle);
+      if (((flags & mh_const("FLAG_RETRIED")) != 0) != (errors > 0))
+        fail($sformatf("%s: flags %h after %0d error responses to its completion write", who,
+                       flags, errors));
+    end
     status_histogram[status]++;
     if (status == mh_const("ST_CRC_FAIL")) epoch_crc_fail++;
     note($sformatf(
@@ -1416,6 +1511,36 @@ module tb_mh_bdm #(
     check_against_reference(cpl, desc, line, entry, who);
   endfunction
 
+  // how far an aborted job had come, from its master requests before the abort
+  function automatic string abort_stage(input int line, input logic [255:0] desc,
+                                        input longint abort_at);
+    logic [AXI_ADDR_W-1:0] out_addr;
+    longint after;
+    bit harq_read;
+    bit harq_write;
+    bit output_write;
+    after = post_cycle.exists(line) ? post_cycle[line] : 0;
+    out_addr = {beat_field(desc, "DESC_OUT_ADDR_HI") [7:0], beat_field(desc, "DESC_OUT_ADDR_LO")};
+    harq_read = 1'b0;
+    harq_write = 1'b0;
+    if (harq_addr.exists(line))
+      foreach (harq_addr[line][i]) begin
+        logic [AXI_ADDR_W-1:0] high;
+        high = harq_addr[line][i] + AXI_ADDR_W'(harq_beats[line][i] * 32);
+        if (u_dram.first_burst(harq_addr[line][i], high, 1'b0, after, abort_at) >= 0)
+          harq_read = 1'b1;
+        if (u_dram.first_burst(harq_addr[line][i], high, 1'b1, after, abort_at) >= 0)
+          harq_write = 1'b1;
+      end
+    output_write = u_dram.first_burst(out_addr, out_addr + AXI_ADDR_W'(1 << 16), 1'b1, after,
+                                      abort_at) >= 0;
+    if (output_write) return "after its first output write";
+    if (harq_write) return "during its HARQ write-back";
+    if (harq_read) return "after its first HARQ read";
+    if (!harq_addr.exists(line)) return "(no HARQ area known)";
+    return "before any master request of its own";
+  endfunction
+
   // the completion against the run without the fault, and the recovery time of a faulted job
   function automatic void check_against_reference(input logic [255:0] cpl, input logic [255:0] desc,
                                                   input int line, input int entry,
@@ -1476,8 +1601,21 @@ module tb_mh_bdm #(
     event_cycle = -1;
     source = kind;
     if (kind == "bus") event_cycle = u_dram.last_error(r.written);
-    else if (kind == "abort")
-      event_cycle = abort_cycle[int'(beat_field(desc, "DESC_CARRIER"))];
+    else if (kind == "abort") begin
+      int carrier;
+      carrier = int'(beat_field(desc, "DESC_CARRIER"));
+      event_cycle = abort_cycle[carrier];
+
+      // a job that an abort can catch in flight may finish first, but only before the write
+      if (r.status != mh_const("ST_ABORTED")) begin
+        if (event_cycle >= 0 &&
+            $signed(beat_field(cpl, "CPL_FINISH_TIME") - abort_time[carrier]) > 0)
+          fail($sformatf("%s: status %0d queued at TIME %0d, after the abort of its carrier at %0d",
+                         who, r.status, beat_field(cpl, "CPL_FINISH_TIME"), abort_time[carrier]));
+        return;
+      end
+      if (event_cycle >= 0) note($sformatf("%s: aborted %s", who, abort_stage(line, desc, event_cycle)));
+    end
     else if (kind == "late") begin
       if (deadline_cycle.exists(line) && deadline_cycle[line] < r.written) begin
         event_cycle = deadline_cycle[line];
@@ -1497,14 +1635,13 @@ module tb_mh_bdm #(
           end
         end
       end
-    end else if (kind == "arm" || kind == "watchdog") begin
-      if (harq_addr.exists(line)) event_cycle = u_dram.first_request(harq_addr[line][0], post_cycle[line]);
-      if (event_cycle >= 0 && kind == "watchdog") event_cycle += longint'(watchdog_cycles);
-      else if (event_cycle >= 0) source = "first HARQ request";
-      else if (kind == "arm") begin
-        event_cycle = arm_cycle;
-        source = "PARITY_INJECT write";
-      end
+    end else if (kind == "arm" || kind == "watchdog" || kind == "cap") begin
+      int slot;
+      slot = int'(beat_field(cpl, "CPL_SLOT"));
+      if (kind == "watchdog") source = "watchdog";
+      else if (kind == "cap") source = "end of decode";
+      else source = events[line].value == 0 ? "staging parity" : "decoder parity";
+      event_cycle = probe_cycle(source, slot, post_cycle[line], r.written);
     end else if (kind == "delay") begin
       if (!have_ref) fail($sformatf("%s: no run without the fault to measure the delay", who));
       else if (!ref_records.exists(line))
@@ -1577,6 +1714,7 @@ module tb_mh_bdm #(
         entry_addr = cpl_base + AXI_ADDR_W'(mh_ring_slot(cpl_cons, cpl_log2) * RING_ENTRY);
         check_completion(u_dram.peek_beat(entry_addr), mh_ring_slot(cpl_cons, cpl_log2), time_now);
         u_dram.poke_beat(entry_addr, POISON);
+        entry_free_cycle[mh_ring_slot(cpl_cons, cpl_log2)] = tb_cycle;
         cpl_cons = (cpl_cons + 1) & mh_ring_index_mask(cpl_log2);
         found++;
       end
@@ -1765,7 +1903,7 @@ module tb_mh_bdm #(
       note($sformatf("recovery worst %0d cycles over %0d faulted jobs (limit %0d)", recovery_worst,
                      recovery_count, RECOVERY_LIMIT));
 
-    repeat (dram_latency + 64) @(posedge clk);
+    repeat ((dram_latency_max > dram_latency ? dram_latency_max : dram_latency) + 64) @(posedge clk);
     if (!u_dram.idle())
       fail($sformatf("%0d memory transactions outstanding at the end", u_dram.outstanding()));
     if (reset_at >= 0 && !reset_fired)
@@ -1855,6 +1993,7 @@ module tb_mh_bdm #(
     load_case();
     if ($value$plusargs("bp=%d", value)) backpressure = value;
     if ($value$plusargs("latency=%d", value)) dram_latency = value;
+    if ($value$plusargs("latency_max=%d", value)) dram_latency_max = value;
     if ($value$plusargs("sample_period=%d", value)) sample_period = value;
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
     if ($value$plusargs("reset_at=%d", value)) reset_at = value;
@@ -1869,15 +2008,17 @@ module tb_mh_bdm #(
     keep_going = $test$plusargs("keep_going");
     if (sample_period < 1) sample_period = 1;
     u_dram.latency = dram_latency;
+    u_dram.latency_max = dram_latency_max;
     u_dram.backpressure = backpressure;
     where = selftest ? string'(" on the stand-in") : string'("");
     note($sformatf(
-         "case %s%s: %0d descriptors, sample period %0d, latency %0d, backpressure %0d%%, reset at %0d",
+         "case %s%s: %0d descriptors, sample period %0d, latency %0d to %0d, backpressure %0d%%, reset at %0d",
          case_dir,
          where,
          descs.size(),
          sample_period,
          dram_latency,
+         dram_latency_max > dram_latency ? dram_latency_max : dram_latency,
          backpressure,
          reset_at
          ));

@@ -5,6 +5,8 @@ import os
 import sys
 
 TARGET_BLER = 0.15
+BLOCKS = 300
+MAX_ERRORS = 45
 CONFIDENCE = 0.95
 
 
@@ -131,14 +133,19 @@ def main():
     if mismatches:
         failures.append("rtl differs from the fixed-point model in %d blocks" % len(mismatches))
 
-    if rtl_bler > TARGET_BLER:
-        failures.append("rtl BLER %.3f above %.2f" % (rtl_bler, TARGET_BLER))
+    # the target counts whole blocks, so it is checked in integers
+    if blocks != BLOCKS:
+        failures.append("%d blocks in the run, the target is set over %d" % (blocks, BLOCKS))
+    if rtl_errors > MAX_ERRORS:
+        failures.append("rtl loses %d of %d blocks, above %d (BLER %.3f above %.2f)"
+                        % (rtl_errors, blocks, MAX_ERRORS, rtl_bler, TARGET_BLER))
     for failure in failures:
         print("FAIL", failure)
     if failures:
         print("check.py: TEST FAILED")
         sys.exit(1)
-    print("check.py: PASS, rtl BLER %.3f at most %.2f" % (rtl_bler, TARGET_BLER))
+    print("check.py: PASS, rtl loses %d of %d blocks (BLER %.3f), at most %d"
+          % (rtl_errors, blocks, rtl_bler, MAX_ERRORS))
 
 
 if __name__ == "__main__":
