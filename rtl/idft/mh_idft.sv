@@ -15,8 +15,12 @@ module mh_idft
     output logic      [N_JOB_SLOTS-1:0] o_busy
 );
 
-  localparam int META_DEPTH = 32;
+  // symbols in flight: every stage buffer holds up to IDFT_DESC_DEPTH + 2 of them
+  localparam int META_DEPTH = 1024;
   localparam int META_PTR_W = $clog2(META_DEPTH);
+  localparam int NEAR_DEPTH = 4;
+  localparam int EPOCH_W = META_PTR_W + 1;
+  localparam int LIVE_W = META_PTR_W + 1;
   localparam int OUT_DEPTH = 4;
 
   typedef struct packed {
@@ -161,23 +165,38 @@ module mh_idft
       .o_count(out_count)
   );
 
-  // symbol settings, queued at the last input element and released with the last output
-  meta_t meta_r[META_DEPTH];
-  logic [META_DEPTH-1:0] meta_valid_r;
-  logic [META_DEPTH-1:0] meta_killed_r;
-  logic [META_PTR_W-1:0] meta_wr_ptr_r;
-  logic [META_PTR_W-1:0] meta_rd_ptr_r;
+  // symbol settings, queued at the last input element and released with the last output;
+  // a kill advances the slot's epoch, so that queued symbols of the slot are dropped at the
+  // output without a search of the queue
+  typedef struct packed {
+    meta_t meta;
+    logic [EPOCH_W-1:0] epoch;
+    logic dead;
+  } meta_entry_t;
+
   logic meta_push;
   logic meta_pop;
+  logic push_dead;
   meta_t meta_in;
+  meta_entry_t push_entry;
+  logic [EPOCH_W-1:0] epoch_r[N_JOB_SLOTS];
+  logic [LIVE_W-1:0] live_r[N_JOB_SLOTS];
+  logic [META_PTR_W-1:0] meta_wr_ptr_r;
+  logic [META_PTR_W-1:0] meta_rd_ptr_r;
+  logic [META_PTR_W:0] meta_count_r;
+  logic meta_fetch;
+  logic meta_fetch_r;
+  logic [$bits(meta_entry_t)-1:0] meta_rdata;
+  logic near_ready;
+  logic near_valid;
+  logic [$clog2(NEAR_DEPTH+1)-1:0] near_count;
+  meta_entry_t head_entry;
   meta_t meta_head;
   logic head_killed;
 
-  assign meta_full = meta_valid_r[meta_wr_ptr_r];
+  assign meta_full = (meta_count_r == (META_PTR_W + 1)'(META_DEPTH));
   assign meta_push = (in_fire && i_eq.last) || abort_fire;
-  assign meta_head = meta_r[meta_rd_ptr_r];
-  assign head_killed = meta_killed_r[meta_rd_ptr_r];
-  assign meta_pop = out_pop && out_head.last;
+  assign push_dead = in_killed_r || kill_in || abort_fire;
 
   assign meta_in.slot = in_abort_r ? in_slot_r : i_eq.slot;
   assign meta_in.modulation = i_eq.modulation;
@@ -186,37 +205,85 @@ module mh_idft
   assign meta_in.last_job = i_eq.last_job;
   assign meta_in.mu = i_eq.mu;
 
-  always_ff @(posedge i_clk) begin
-    if (meta_push) meta_r[meta_wr_ptr_r] <= meta_in;
-  end
+  assign push_entry.meta = meta_in;
+  assign push_entry.epoch = epoch_r[meta_in.slot];
+  assign push_entry.dead = push_dead;
+
+  // the queue ram is written at once and read ahead into a short queue when it is not written
+  assign meta_fetch = !meta_push && (meta_count_r != '0) &&
+      (int'(near_count) + int'(meta_fetch_r) < NEAR_DEPTH - 1);
+
+  mh_ram_sp #(
+      .WIDTH($bits(meta_entry_t)),
+      .DEPTH(META_DEPTH)
+  ) u_meta_ram (
+      .i_clk  (i_clk),
+      .i_en   (meta_push || meta_fetch),
+      .i_we   (meta_push),
+      .i_addr (meta_push ? meta_wr_ptr_r : meta_rd_ptr_r),
+      .i_wdata(push_entry),
+      .o_rdata(meta_rdata)
+  );
+
+  mh_fifo #(
+      .WIDTH($bits(meta_entry_t)),
+      .DEPTH(NEAR_DEPTH)
+  ) u_meta_near (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(meta_fetch_r),
+      .o_ready(near_ready),
+      .i_data (meta_rdata),
+      .o_valid(near_valid),
+      .i_ready(meta_pop),
+      .o_data (head_entry),
+      .o_count(near_count)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      meta_valid_r  <= '0;
-      meta_killed_r <= '0;
       meta_wr_ptr_r <= '0;
       meta_rd_ptr_r <= '0;
+      meta_count_r  <= '0;
+      meta_fetch_r  <= 1'b0;
     end else begin
-      for (int i = 0; i < META_DEPTH; i++) begin
-        if (i_kill_valid && meta_valid_r[i] && (meta_r[i].slot == i_kill_slot)) begin
-          meta_killed_r[i] <= 1'b1;
+      meta_fetch_r <= meta_fetch;
+      if (meta_push) meta_wr_ptr_r <= meta_wr_ptr_r + 1'b1;
+      if (meta_fetch) meta_rd_ptr_r <= meta_rd_ptr_r + 1'b1;
+      meta_count_r <= meta_count_r + (META_PTR_W + 1)'(meta_push) - (META_PTR_W + 1)'(meta_fetch);
+    end
+  end
+
+  // per-slot epoch and count of live queued symbols
+  assign meta_head   = head_entry.meta;
+  assign head_killed = head_entry.dead || (head_entry.epoch != epoch_r[meta_head.slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < N_JOB_SLOTS; i++) begin
+        epoch_r[i] <= '0;
+        live_r[i]  <= '0;
+      end
+    end else begin
+      for (int i = 0; i < N_JOB_SLOTS; i++) begin
+        if (i_kill_valid && (int'(i_kill_slot) == i)) begin
+          live_r[i] <= '0;
+          if ((live_r[i] != '0) || (meta_push && !push_dead && (int'(meta_in.slot) == i))) begin
+            epoch_r[i] <= epoch_r[i] + 1'b1;
+          end
+        end else begin
+          live_r[i] <= live_r[i] +
+              LIVE_W'(meta_push && !push_dead && (int'(meta_in.slot) == i)) -
+              LIVE_W'(meta_pop && !head_killed && (int'(meta_head.slot) == i));
         end
-      end
-      if (meta_pop) begin
-        meta_valid_r[meta_rd_ptr_r] <= 1'b0;
-        meta_rd_ptr_r <= meta_rd_ptr_r + 1'b1;
-      end
-      if (meta_push) begin
-        meta_valid_r[meta_wr_ptr_r] <= 1'b1;
-        meta_killed_r[meta_wr_ptr_r] <= in_killed_r || kill_in || abort_fire;
-        meta_wr_ptr_r <= meta_wr_ptr_r + 1'b1;
       end
     end
   end
 
   // output, elements of a killed slot are dropped here
-  assign out_pop = out_valid && (i_td_ready || head_killed);
-  assign o_td_valid = out_valid && !head_killed;
+  assign meta_pop = out_pop && out_head.last;
+  assign out_pop = out_valid && near_valid && (i_td_ready || head_killed);
+  assign o_td_valid = out_valid && near_valid && !head_killed;
   assign o_td.slot = meta_head.slot;
   assign o_td.modulation = meta_head.modulation;
   assign o_td.c_init = meta_head.c_init;
@@ -230,10 +297,7 @@ module mh_idft
 
   // busy
   always_comb begin
-    o_busy = '0;
-    for (int i = 0; i < META_DEPTH; i++) begin
-      if (meta_valid_r[i] && !meta_killed_r[i]) o_busy[meta_r[i].slot] = 1'b1;
-    end
+    for (int i = 0; i < N_JOB_SLOTS; i++) o_busy[i] = (live_r[i] != '0);
     if ((in_index_r != '0) && !in_killed_r && !in_abort_r) o_busy[in_slot_r] = 1'b1;
   end
 
@@ -249,9 +313,10 @@ module mh_idft
       i_eq_valid && !o_eq_ready && !i_kill_valid |=> i_eq_valid);
   a_meta_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_push |-> !meta_full);
-  a_meta_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid |-> meta_valid_r[meta_rd_ptr_r]);
+  a_meta_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid |-> near_valid);
+  a_near_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_fetch_r |-> near_ready);
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_td_valid && !i_td_ready && !(i_kill_valid && i_kill_slot == o_td.slot)

@@ -10,78 +10,312 @@ module mh_idft_buf
     output logic                         o_rd_avail,
     output idft_plan_t                   o_rd_plan,
     output logic       [            6:0] o_rd_num_rb,
+    input  logic                         i_rd_adv,
     input  logic                         i_rd_en,
     input  logic       [IDFT_ADDR_W-1:0] i_rd_addr,
     input  logic                         i_rd_last,
     output idft_cplx_t                   o_rd_data
 );
 
+  localparam int A_W = IDFT_ADDR_W;
   localparam int WORD_W = $bits(idft_cplx_t);
+  localparam int WORDS = IDFT_BANK_WORDS;
+  localparam int T_W = IDFT_TIME_W;
+  localparam int Q_DEPTH = IDFT_QUEUE_DEPTH;
+  localparam int Q_CNT_W = $clog2(Q_DEPTH + 1);
+  localparam int D_DEPTH = IDFT_DESC_DEPTH;
+  localparam int D_CNT_W = $clog2(D_DEPTH + 1);
+  localparam int END_W = $clog2(D_DEPTH + 3) + 1;
 
-  logic [1:0] full_r;
-  logic wr_bank_r;
-  logic rd_bank_r;
-  logic data_bank_r;
-  idft_plan_t plan_r[2];
-  logic [6:0] num_rb_r[2];
+  typedef struct packed {
+    logic marker;
+    logic sym_end;
+    logic [A_W-1:0] word;
+    idft_cplx_t data;
+  } queue_t;
+
+  typedef struct packed {
+    logic [6:0] num_rb;
+    logic [T_W-1:0] time_in;
+  } desc_t;
+
+  function automatic logic bank_of(input logic [A_W-1:0] addr);
+    return ^(addr & IDFT_BANK_MASK);
+  endfunction
+
+  function automatic logic [A_W-1:0] ring_add(input logic [A_W-1:0] base,
+                                              input logic [A_W-1:0] offset);
+    logic [A_W:0] sum;
+    sum = {1'b0, base} + {1'b0, offset};
+    if (sum >= (A_W + 1)'(WORDS)) sum = sum - (A_W + 1)'(WORDS);
+    return sum[A_W-1:0];
+  endfunction
+
+  // words per bank of a symbol, 6 per resource block
+  function automatic logic [A_W-1:0] half_size(input logic [6:0] num_rb);
+    return A_W'({num_rb, 2'b00}) + A_W'({num_rb, 1'b0});
+  endfunction
+
+  logic [T_W-1:0] time_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) time_r <= '0;
+    else time_r <= time_r + 1'b1;
+  end
+
+  // writer: a symbol takes its words at the ring position after the previous one
+  logic wr_open_r;
+  logic [A_W-1:0] wr_next_base_r;
+  logic [A_W-1:0] wr_sym_base_r;
+  logic [A_W:0] used_r;
+  logic wr_first;
   logic wr_fire;
-  logic [1:0] bank_en;
-  logic [1:0] bank_we;
-  logic [IDFT_ADDR_W-1:0] bank_addr[2];
-  logic [WORD_W-1:0] bank_rdata[2];
+  logic [A_W-1:0] wr_half;
+  logic [A_W-1:0] wr_base;
+  logic wr_bank;
+  logic room;
+  logic release_fire;
+  logic [A_W-1:0] release_half;
+  logic desc_ready;
+  logic [1:0] q_ready;
+  logic [1:0] q_push;
+  queue_t q_in[2];
 
-  assign o_wr_ready = !full_r[wr_bank_r];
+  assign wr_first = !wr_open_r;
+  assign wr_half = half_size(i_wr.num_rb);
+  assign wr_base = wr_first ? wr_next_base_r : wr_sym_base_r;
+  assign wr_bank = bank_of(i_wr.addr);
+  assign room = (used_r + (A_W + 1)'(wr_half)) <= (A_W + 1)'(WORDS);
+  assign o_wr_ready = (&q_ready) && (wr_open_r || (room && desc_ready));
   assign wr_fire = i_wr_valid && o_wr_ready;
-  assign o_rd_avail = full_r[rd_bank_r];
-  assign o_rd_plan = plan_r[rd_bank_r];
-  assign o_rd_num_rb = num_rb_r[rd_bank_r];
 
-  // bank state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      full_r <= '0;
-      wr_bank_r <= 1'b0;
-      rd_bank_r <= 1'b0;
+      wr_open_r <= 1'b0;
+      wr_next_base_r <= '0;
+      wr_sym_base_r <= '0;
+      used_r <= '0;
     end else begin
-      if (wr_fire && i_wr.sym_last) begin
-        full_r[wr_bank_r] <= 1'b1;
-        wr_bank_r <= !wr_bank_r;
+      if (wr_fire) begin
+        wr_open_r <= !i_wr.sym_last;
+        if (wr_first) begin
+          wr_sym_base_r  <= wr_next_base_r;
+          wr_next_base_r <= ring_add(wr_next_base_r, wr_half);
+        end
       end
-      if (i_rd_en && i_rd_last) begin
-        full_r[rd_bank_r] <= 1'b0;
-        rd_bank_r <= !rd_bank_r;
+      used_r <= used_r + ((wr_fire && wr_first) ? (A_W + 1)'(wr_half) : '0) -
+          (release_fire ? (A_W + 1)'(release_half) : '0);
+    end
+  end
+
+  // write queues, one per bank; the last element of a symbol leaves an end marker in both
+  for (genvar b = 0; b < 2; b++) begin : g_queue_in
+    assign q_push[b] = wr_fire && ((wr_bank == 1'(b)) || i_wr.sym_last);
+    assign q_in[b].marker = (wr_bank != 1'(b));
+    assign q_in[b].sym_end = i_wr.sym_last;
+    assign q_in[b].word = ring_add(wr_base, i_wr.addr >> 1);
+    assign q_in[b].data = i_wr.data;
+  end
+
+  // symbol queue
+  desc_t desc_in;
+  desc_t desc_head;
+  logic desc_valid;
+  logic desc_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [D_CNT_W-1:0] desc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign desc_in.num_rb  = i_wr.num_rb;
+  assign desc_in.time_in = time_r;
+
+  mh_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(D_DEPTH)
+  ) u_desc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wr_fire && wr_first),
+      .o_ready(desc_ready),
+      .i_data (desc_in),
+      .o_valid(desc_valid),
+      .i_ready(desc_pop),
+      .o_data (desc_head),
+      .o_count(desc_count)
+  );
+
+  // read address stage
+  logic rd_a_valid_r;
+  logic [A_W-1:0] rd_a_word_r;
+  logic rd_a_bank_r;
+  logic rd_a_last_r;
+  logic [A_W-1:0] rd_a_half_r;
+  logic [A_W-1:0] rd_base_r;
+  logic rd_fire;
+  logic rd_pop;
+
+  assign rd_pop = i_rd_en && i_rd_last;
+  assign rd_fire = rd_a_valid_r && i_rd_adv;
+  assign release_fire = rd_fire && rd_a_last_r;
+  assign release_half = rd_a_half_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_a_valid_r <= 1'b0;
+      rd_base_r <= '0;
+    end else begin
+      if (i_rd_adv) rd_a_valid_r <= i_rd_en;
+      if (rd_pop) rd_base_r <= ring_add(rd_base_r, half_size(o_rd_num_rb));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_adv && i_rd_en) begin
+      rd_a_word_r <= ring_add(rd_base_r, i_rd_addr >> 1);
+      rd_a_bank_r <= bank_of(i_rd_addr);
+      rd_a_last_r <= i_rd_last;
+      rd_a_half_r <= half_size(o_rd_num_rb);
+    end
+  end
+
+  // queue drain, into a bank the reader leaves free
+  logic [1:0] q_valid;
+  logic [1:0] q_pop;
+  logic [1:0] bank_we;
+  logic [1:0] bank_re;
+  logic [1:0] end_seen;
+  queue_t q_head[2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Q_CNT_W-1:0] q_count[2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar b = 0; b < 2; b++) begin : g_queue
+    mh_fifo #(
+        .WIDTH($bits(queue_t)),
+        .DEPTH(Q_DEPTH)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(q_push[b]),
+        .o_ready(q_ready[b]),
+        .i_data (q_in[b]),
+        .o_valid(q_valid[b]),
+        .i_ready(q_pop[b]),
+        .o_data (q_head[b]),
+        .o_count(q_count[b])
+    );
+
+    assign q_pop[b] = q_valid[b] && (q_head[b].marker || !(rd_a_valid_r && (rd_a_bank_r == 1'(b))));
+    assign bank_we[b] = q_pop[b] && !q_head[b].marker;
+    assign bank_re[b] = rd_fire && (rd_a_bank_r == 1'(b));
+    assign end_seen[b] = q_pop[b] && q_head[b].sym_end;
+  end
+
+  // symbols whose every element is in the banks, counted per queue
+  logic [END_W-1:0] ends_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ends_r[0] <= '0;
+      ends_r[1] <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        ends_r[b] <= ends_r[b] + END_W'(end_seen[b]) - END_W'(rd_pop);
       end
     end
   end
 
-  // symbol settings per bank
+  // head and next symbol; a symbol is read no earlier than IDFT_DELAY cycles after its first
+  // element, so that the unit latency does not depend on the size
+  logic head_valid_r;
+  logic [6:0] head_num_rb_r;
+  logic [T_W-1:0] head_time_r;
+  logic head_due_r;
+  idft_plan_t head_plan_r;
+  logic next_valid_r;
+  logic [6:0] next_num_rb_r;
+  logic [T_W-1:0] next_time_r;
+  logic next_due_r;
+  logic head_take;
+  logic head_age_ok;
+  logic next_age_ok;
+
+  function automatic logic age_ok(input logic [T_W-1:0] now, input logic [T_W-1:0] stamp);
+    logic [T_W-1:0] age;
+    age = now - stamp;
+    return age >= T_W'(IDFT_DELAY);
+  endfunction
+
+  assign head_take = rd_pop || !head_valid_r;
+  assign desc_pop = desc_valid && (!next_valid_r || head_take);
+  assign head_age_ok = age_ok(time_r, head_time_r);
+  assign next_age_ok = age_ok(time_r, next_time_r);
+
   always_ff @(posedge i_clk) begin
-    if (wr_fire) begin
-      plan_r[wr_bank_r]   <= idft_plan(i_wr.num_rb);
-      num_rb_r[wr_bank_r] <= i_wr.num_rb;
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      head_due_r   <= 1'b0;
+      next_valid_r <= 1'b0;
+      next_due_r   <= 1'b0;
+    end else begin
+      if (head_take) begin
+        head_valid_r <= next_valid_r;
+        head_due_r   <= next_valid_r && (next_due_r || next_age_ok);
+      end else begin
+        head_due_r <= head_due_r || head_age_ok;
+      end
+      if (desc_pop) begin
+        next_valid_r <= 1'b1;
+        next_due_r   <= 1'b0;
+      end else if (head_take) begin
+        next_valid_r <= 1'b0;
+        next_due_r   <= 1'b0;
+      end else begin
+        next_due_r <= next_valid_r && (next_due_r || next_age_ok);
+      end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (head_take && next_valid_r) begin
+      head_num_rb_r <= next_num_rb_r;
+      head_time_r   <= next_time_r;
+      head_plan_r   <= idft_plan(next_num_rb_r);
+    end
+    if (desc_pop) begin
+      next_num_rb_r <= desc_head.num_rb;
+      next_time_r   <= desc_head.time_in;
+    end
+  end
+
+  assign o_rd_avail  = head_valid_r && head_due_r && (ends_r[0] != '0) && (ends_r[1] != '0);
+  assign o_rd_plan   = head_plan_r;
+  assign o_rd_num_rb = head_num_rb_r;
+
+  // banks
+  logic [1:0] bank_en;
+  logic [A_W-1:0] bank_addr[2];
+  logic [WORD_W-1:0] bank_rdata[2];
+  logic data_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) data_bank_r <= 1'b0;
-    else if (i_rd_en) data_bank_r <= rd_bank_r;
+    else if (rd_fire) data_bank_r <= rd_a_bank_r;
   end
 
-  // banks
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    assign bank_we[b]   = wr_fire && (wr_bank_r == 1'(b));
-    assign bank_en[b]   = bank_we[b] || (i_rd_en && (rd_bank_r == 1'(b)));
-    assign bank_addr[b] = bank_we[b] ? i_wr.addr : i_rd_addr;
+    assign bank_en[b]   = bank_we[b] || bank_re[b];
+    assign bank_addr[b] = bank_we[b] ? q_head[b].word : rd_a_word_r;
 
     mh_ram_sp #(
         .WIDTH(WORD_W),
-        .DEPTH(IDFT_N_MAX)
+        .DEPTH(WORDS)
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (bank_en[b]),
         .i_we   (bank_we[b]),
         .i_addr (bank_addr[b]),
-        .i_wdata(i_wr.data),
+        .i_wdata(q_head[b].data),
         .o_rdata(bank_rdata[b])
     );
   end
@@ -89,16 +323,23 @@ module mh_idft_buf
   assign o_rd_data = bank_rdata[data_bank_r];
 
 `ifndef SYNTHESIS
-  a_read_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> o_rd_avail);
+  a_read_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> o_rd_avail && i_rd_adv);
   a_bank_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(bank_we[0] && i_rd_en && !rd_bank_r) && !(bank_we[1] && i_rd_en && rd_bank_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(|(bank_we & bank_re)));
+  a_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= (A_W + 1)'(WORDS));
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_fire |-> i_wr.addr < IDFT_ADDR_W'(IDFT_N_MAX));
+      wr_fire |-> i_wr.addr < A_W'(12 * int'(i_wr.num_rb)));
   a_read_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> i_rd_addr < o_rd_plan.size);
+  a_ends_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(ends_r[0]) <= D_DEPTH + 2 && int'(ends_r[1]) <= D_DEPTH + 2);
+  a_ends_follow_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_pop |-> ends_r[0] != '0 && ends_r[1] != '0);
 `endif
 
 endmodule

@@ -41,6 +41,7 @@ module mh_idft_out
       .o_rd_avail (rd_avail),
       .o_rd_plan  (rd_plan),
       .o_rd_num_rb(rd_num_rb),
+      .i_rd_adv   (adv),
       .i_rd_en    (rd_en),
       .i_rd_addr  (rd_addr_r),
       .i_rd_last  (rd_last),
@@ -93,22 +94,36 @@ module mh_idft_out
     end
   end
 
-  // read tag
+  // read tag, one stage for the buffer address and one aligned with the buffer data
+  logic addr_valid_r;
+  logic addr_first_r;
+  logic addr_last_r;
+  logic [GAIN_W-1:0] addr_gain_r;
   logic tag_valid_r;
   logic tag_first_r;
   logic tag_last_r;
   logic [GAIN_W-1:0] tag_gain_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tag_valid_r <= 1'b0;
-    else if (adv) tag_valid_r <= rd_en;
+    if (!i_rst_n) begin
+      addr_valid_r <= 1'b0;
+      tag_valid_r  <= 1'b0;
+    end else if (adv) begin
+      addr_valid_r <= rd_en;
+      tag_valid_r  <= addr_valid_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (rd_en) begin
-      tag_first_r <= (count_r == '0);
-      tag_last_r  <= rd_last;
-      tag_gain_r  <= rd_plan.gain;
+      addr_first_r <= (count_r == '0);
+      addr_last_r  <= rd_last;
+      addr_gain_r  <= rd_plan.gain;
+    end
+    if (adv && addr_valid_r) begin
+      tag_first_r <= addr_first_r;
+      tag_last_r  <= addr_last_r;
+      tag_gain_r  <= addr_gain_r;
     end
   end
 

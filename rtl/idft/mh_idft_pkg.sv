@@ -10,6 +10,16 @@ package mh_idft_pkg;
   localparam int IDFT_COEF_W = 16;
   localparam int IDFT_COEF_FRAC = 14;
 
+  // Stage buffer: a ring of two single-port banks with half of every symbol in each. A bank
+  // fills its 2,048-word macros, so that the ring holds a symbol being read, IDFT_DELAY cycles
+  // of later symbols and a largest symbol being written.
+  localparam int IDFT_BANK_WORDS = 2048;
+  localparam logic [IDFT_ADDR_W-1:0] IDFT_BANK_MASK = 11'h061;
+  localparam int IDFT_DELAY = IDFT_N_MAX;
+  localparam int IDFT_TIME_W = 14;
+  localparam int IDFT_QUEUE_DEPTH = 16;
+  localparam int IDFT_DESC_DEPTH = 128;
+
   typedef struct packed {
     logic [2:0] radix;
     logic [IDFT_ADDR_W-1:0] span;

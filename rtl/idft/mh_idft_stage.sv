@@ -22,6 +22,7 @@ module mh_idft_stage
   localparam int LAT = 7;
 
   logic adv;
+  logic addr_valid_r;
   logic tag_valid_r;
   logic hold_active_r;
 
@@ -47,6 +48,7 @@ module mh_idft_stage
       .o_rd_avail (rd_avail),
       .o_rd_plan  (rd_plan),
       .o_rd_num_rb(rd_num_rb),
+      .i_rd_adv   (adv),
       .i_rd_en    (rd_en),
       .i_rd_addr  (rd_addr),
       .i_rd_last  (rd_last),
@@ -70,7 +72,8 @@ module mh_idft_stage
 
   // a symbol of another radix starts only once the held group is out, so that a short group
   // cannot overwrite a longer one
-  assign radix_wait = (count_r == '0) && (cfg.radix != last_radix_r) && (hold_active_r || tag_valid_r);
+  assign radix_wait = (count_r == '0) && (cfg.radix != last_radix_r) &&
+      (hold_active_r || tag_valid_r || addr_valid_r);
   assign rd_en = adv && rd_avail && !radix_wait;
   assign rd_addr = row_r + k2_offset_r;
   assign rd_last = (count_r == rd_plan.size - 1'b1);
@@ -123,7 +126,14 @@ module mh_idft_stage
     end
   end
 
-  // read tag, aligned with the buffer data
+  // read tag, one stage for the buffer address and one aligned with the buffer data
+  logic [2:0] addr_k2_r;
+  logic addr_group_end_r;
+  logic [2:0] addr_radix_r;
+  logic [A_W-1:0] addr_addr_r;
+  logic [P_W-1:0] addr_phase_r;
+  logic addr_sym_last_r;
+  logic [6:0] addr_num_rb_r;
   logic [2:0] tag_k2_r;
   logic tag_group_end_r;
   logic [2:0] tag_radix_r;
@@ -133,19 +143,33 @@ module mh_idft_stage
   logic [6:0] tag_num_rb_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tag_valid_r <= 1'b0;
-    else if (adv) tag_valid_r <= rd_en;
+    if (!i_rst_n) begin
+      addr_valid_r <= 1'b0;
+      tag_valid_r  <= 1'b0;
+    end else if (adv) begin
+      addr_valid_r <= rd_en;
+      tag_valid_r  <= addr_valid_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (rd_en) begin
-      tag_k2_r <= k2_r;
-      tag_group_end_r <= group_end;
-      tag_radix_r <= cfg.radix;
-      tag_addr_r <= rd_addr;
-      tag_phase_r <= phase_r;
-      tag_sym_last_r <= rd_last;
-      tag_num_rb_r <= rd_num_rb;
+      addr_k2_r <= k2_r;
+      addr_group_end_r <= group_end;
+      addr_radix_r <= cfg.radix;
+      addr_addr_r <= rd_addr;
+      addr_phase_r <= phase_r;
+      addr_sym_last_r <= rd_last;
+      addr_num_rb_r <= rd_num_rb;
+    end
+    if (adv && addr_valid_r) begin
+      tag_k2_r <= addr_k2_r;
+      tag_group_end_r <= addr_group_end_r;
+      tag_radix_r <= addr_radix_r;
+      tag_addr_r <= addr_addr_r;
+      tag_phase_r <= addr_phase_r;
+      tag_sym_last_r <= addr_sym_last_r;
+      tag_num_rb_r <= addr_num_rb_r;
     end
   end
 

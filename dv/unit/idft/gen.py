@@ -9,6 +9,8 @@ from scipy import fft
 SEED = 20261220
 SCALE = 4096
 SYMBOLS_PER_JOB = 3
+# size steps, driven back to back; the repeated sizes give the same-size reference
+STEP_SIZES = [1, 1, 100, 100, 1, 2, 50, 4, 75, 96, 96, 3, 60, 100, 5, 1]
 
 
 def legal_m():
@@ -42,6 +44,7 @@ def main(out_dir):
     order = legal_m()
     rng.shuffle(order)
     jobs += [(m, 2, i % 2) for i, m in enumerate(order[:16])]
+    jobs += [(m, 3, 0) for m in STEP_SIZES]
     with open(os.path.join(out_dir, "idft_in.txt"), "w") as fin, open(
         os.path.join(out_dir, "idft_exp.txt"), "w"
     ) as fexp:

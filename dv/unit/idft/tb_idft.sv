@@ -1,12 +1,14 @@
 module tb_idft;
   import mh_pkg::*;
 
-  localparam int MAX_SYMBOLS = 256;
+  localparam int MAX_SYMBOLS = 512;
   localparam int MAX_SAMPLES = 200000;
   localparam int WATCHDOG = 400000;
   localparam real MAX_ERR_LSB = 4.0;
   localparam real MIN_SNR_DB = 60.0;
   localparam int MAX_JOB_GAP = 4;
+  localparam int MAX_STEP_IDLE = 300;
+  localparam int MAX_STEPS = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -56,6 +58,11 @@ module tb_idft;
   real exp_im[MAX_SAMPLES];
 
   int errors = 0;
+
+  // phases 0 and 3 run with input and output at full rate
+  function automatic bit full_rate(int s);
+    return sym_phase[s] == 0 || sym_phase[s] == 3;
+  endfunction
 
   initial begin
     int fd_in;
@@ -186,7 +193,7 @@ module tb_idft;
           in_done = 1;
           eq_valid <= 1'b0;
         end else if (!(eq_valid && !eq_ready)) begin
-          if (sym_phase[in_sym] == 0 || ($urandom % 10) < 7) begin
+          if (full_rate(in_sym) || ($urandom % 10) < 7) begin
             load_element();
             eq_valid <= 1'b1;
           end else begin
@@ -198,18 +205,24 @@ module tb_idft;
   end
 
   // checker
-  int  out_sym = 0;
-  int  out_k = 0;
+  int out_sym = 0;
+  int out_k = 0;
   real max_err = 0.0;
   real min_snr = 1000.0;
   real sig_energy;
   real err_energy;
-  int  cycle = 0;
-  int  first_in_cycle = -1;
-  int  phase0_last_cycle = 0;
-  int  phase0_samples = 0;
-  int  last_out_cycle = 0;
-  int  max_job_gap = 0;
+  int cycle = 0;
+  int first_in_cycle = -1;
+  int phase0_last_cycle = 0;
+  int phase0_samples = 0;
+  int last_out_cycle = 0;
+  int max_job_gap = 0;
+  int in_stall[MAX_SYMBOLS];
+  int n_steps = 0;
+  int step_from[MAX_STEPS];
+  int step_to[MAX_STEPS];
+  int step_idle[MAX_STEPS];
+  int step_stall[MAX_STEPS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -217,7 +230,10 @@ module tb_idft;
       if (eq_valid && eq_ready && first_in_cycle < 0) first_in_cycle = cycle;
       if (td_valid && td_ready) check_element();
       if (kill_valid) apply_kill();
-      td_ready <= (out_sym < n_symbols && sym_phase[out_sym] == 0) || (($urandom % 10) < 7);
+      td_ready <= (out_sym < n_symbols && full_rate(out_sym)) || (($urandom % 10) < 7);
+      if (eq_valid && !eq_ready && in_sym < n_symbols && sym_phase[in_sym] == 3) begin
+        in_stall[in_sym]++;
+      end
       if (cycle > WATCHDOG) begin
         $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d symbols out", cycle, out_sym,
                  n_symbols);
@@ -276,8 +292,16 @@ module tb_idft;
             exp_im[idx]
         );
     end
-    if (sym_phase[s] == 0 && (out_k != 0 || sym_index[s] != 0)) begin
+    if (full_rate(s) && (out_k != 0 || sym_index[s] != 0)) begin
       if (cycle - last_out_cycle > max_job_gap) max_job_gap = cycle - last_out_cycle;
+    end
+    if (sym_phase[s] == 3 && out_k == 0 && sym_index[s] == 0 && s > 0 && sym_phase[s-1] == 3 &&
+        n_steps < MAX_STEPS) begin
+      step_from[n_steps] = sym_num_rb[s-1];
+      step_to[n_steps] = sym_num_rb[s];
+      step_idle[n_steps] = cycle - last_out_cycle - 1;
+      step_stall[n_steps] = in_stall[s];
+      n_steps++;
     end
     last_out_cycle = cycle;
     if (sym_phase[s] == 0) begin
@@ -347,6 +371,32 @@ module tb_idft;
     end
   endtask
 
+  // idle output cycles at a job boundary of the size-step phase, less the largest idle count
+  // seen at a same-size boundary of that phase
+  task automatic report_steps();
+    int same;
+    int worst;
+    same  = -1;
+    worst = 0;
+    for (int i = 0; i < n_steps; i++) begin
+      if (step_from[i] == step_to[i] && step_idle[i] > same) same = step_idle[i];
+    end
+    if (n_steps == 0 || same < 0) begin
+      errors++;
+      $display("ERROR: size-step phase has no same-size boundary");
+      return;
+    end
+    $display("size steps: M from, M to, idle output cycles, excess over same size, input stall");
+    for (int i = 0; i < n_steps; i++) begin
+      $display("  %3d -> %3d  %6d  %6d  %6d", step_from[i], step_to[i], step_idle[i],
+               step_idle[i] - same, step_stall[i]);
+      if (step_idle[i] - same > worst) worst = step_idle[i] - same;
+    end
+    $display("largest excess idle output at a size step: %0d cycles (bound %0d)", worst,
+             MAX_STEP_IDLE);
+    if (worst > MAX_STEP_IDLE) errors++;
+  endtask
+
   task automatic finish();
     $display("symbols %0d, max abs error %f LSB (bound %f), min SNR %f dB (bound %f)", n_symbols,
              max_err, MAX_ERR_LSB, min_snr, MIN_SNR_DB);
@@ -356,6 +406,7 @@ module tb_idft;
     $display("largest gap between outputs inside a job at full rate: %0d cycles (bound %0d)",
              max_job_gap, MAX_JOB_GAP);
     if (max_job_gap > MAX_JOB_GAP) errors++;
+    report_steps();
     if (busy != '0) begin
       errors++;
       $display("ERROR: busy %h after the last symbol", busy);
