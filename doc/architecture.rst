@@ -131,6 +131,35 @@ linear per-dimension formulas scaled by the SINR ``mu/(1 - mu)``, saturates
 them to 6 bits and descrambles with a Gold generator that starts at step
 1,600 through a constant jump matrix and then steps Qm bits per cycle.
 
+Every mh_idft stage, and the output stage that reads the result in natural
+order, keeps its symbols in a ring of two single-port banks of 2,048 words.
+A symbol takes the next free words of the ring, half of its elements in each
+bank. The bank of an element is the parity of address bits 0, 5 and 6, so
+that the digit-reversed reads of the output stage, like the reads and writes of
+the other stages, change bank every few elements. Writes wait in a 16-entry queue per bank and enter the bank
+in a cycle in which the reader leaves it free. A stage reads a symbol once all
+of its elements are in the banks and no earlier than 1,200 cycles after its
+first element arrived. Every symbol therefore spends at least 8,400 cycles in
+the unit whatever its size, and symbols leave with the spacing they arrived
+with, so a change of M between jobs leaves no idle output. The ring holds the
+symbol being read, 1,200 cycles of later symbols and a 1,200-element symbol
+being written. A symbol waits at the input of a stage only while the words it
+needs are still taken or 128 symbols already wait there.
+
+The settings of each symbol wait in a 1,024-entry RAM from its last input
+element to its last output element. A kill advances an epoch counter of the
+slot, and a symbol whose stored epoch no longer matches is dropped at the
+output, so the queue is never searched. A count of live symbols per slot
+drives the busy bitmap.
+
+The size-step case of ``make unit T=idft`` drives jobs of three symbols back to
+back at full rate with M = 1, 1, 100, 100, 1, 2, 50, 4, 75, 96, 96, 3, 60, 100,
+5 and 1. At every job boundary it counts the cycles without output between the
+last element of one job and the first element of the next, and subtracts the
+largest such count at a boundary between jobs of equal size. The result must
+not exceed 300 cycles, the setup allowance of the front end per job. Every
+boundary of the case measures 0.
+
 Rate recovery and HARQ
 ----------------------
 

@@ -223,11 +223,22 @@ module tb_idft;
   int step_to[MAX_STEPS];
   int step_idle[MAX_STEPS];
   int step_stall[MAX_STEPS];
+  int in_first_cycle[MAX_SYMBOLS];
+  int latency_min = 0;
+  int latency_max = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
       if (eq_valid && eq_ready && first_in_cycle < 0) first_in_cycle = cycle;
+      if (eq_valid && eq_ready && eq.first) begin
+        for (int s = 0; s < n_symbols; s++) begin
+          if (sym_phase[s] == 3 && SLOT_W'(sym_slot[s]) == eq.slot &&
+              SYM_W'(sym_index[s]) == eq.symbol) begin
+            in_first_cycle[s] = cycle;
+          end
+        end
+      end
       if (td_valid && td_ready) check_element();
       if (kill_valid) apply_kill();
       td_ready <= (out_sym < n_symbols && full_rate(out_sym)) || (($urandom % 10) < 7);
@@ -294,6 +305,11 @@ module tb_idft;
     end
     if (full_rate(s) && (out_k != 0 || sym_index[s] != 0)) begin
       if (cycle - last_out_cycle > max_job_gap) max_job_gap = cycle - last_out_cycle;
+    end
+    if (sym_phase[s] == 3 && out_k == 0) begin
+      if (latency_max == 0 || cycle - in_first_cycle[s] < latency_min)
+        latency_min = cycle - in_first_cycle[s];
+      if (cycle - in_first_cycle[s] > latency_max) latency_max = cycle - in_first_cycle[s];
     end
     if (sym_phase[s] == 3 && out_k == 0 && sym_index[s] == 0 && s > 0 && sym_phase[s-1] == 3 &&
         n_steps < MAX_STEPS) begin
@@ -392,6 +408,8 @@ module tb_idft;
                step_idle[i] - same, step_stall[i]);
       if (step_idle[i] - same > worst) worst = step_idle[i] - same;
     end
+    $display("size-step phase, first input to first output of a symbol: %0d to %0d cycles",
+             latency_min, latency_max);
     $display("largest excess idle output at a size step: %0d cycles (bound %0d)", worst,
              MAX_STEP_IDLE);
     if (worst > MAX_STEP_IDLE) errors++;
