@@ -240,6 +240,9 @@ module mh_idft_buf
   logic head_age_ok;
   logic next_age_ok;
 
+  // The age wraps, so a symbol that reaches the next slot more than 2^T_W - IDFT_DELAY cycles
+  // after its first element waits up to IDFT_DELAY cycles more. Only a downstream stall that
+  // long holds a symbol in the queue, and no element is lost.
   function automatic logic age_ok(input logic [T_W-1:0] now, input logic [T_W-1:0] stamp);
     logic [T_W-1:0] age;
     age = now - stamp;
