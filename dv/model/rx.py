@@ -289,7 +289,6 @@ def decode_soft(desc, soft, config, mode="NEW", stored=None, flags=0):
     """Rate recovery, combining, decoding and CRC checks of one job's soft values."""
     seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
     poly_a = tables.crc_poly_a()
-    poly_b = tables.crc_poly_b()
     scale = config.ext_scale_eighths / 8.0
     blocks = []
     buffers = []
@@ -314,12 +313,11 @@ def decode_soft(desc, soft, config, mode="NEW", stored=None, flags=0):
         if r == 0 and seg.filler:
             decoder_in[0, :seg.filler] = coding.LLR_MAX
         f1, f2 = tables.qpp_params(k)
-        check_poly = poly_b if seg.num_cb > 1 else poly_a
-        check = (lambda bits, poly=check_poly: coding.crc_ok(bits, poly)) if config.early_stop else None
+        check = (lambda bits, r=r: coding.code_block_crc_ok(bits, seg, r)) if config.early_stop else None
         hard, runs = turbo.maxlog_decode(decoder_in[0], decoder_in[1], decoder_in[2], f1, f2,
                                          config.iterations, scale, check)
         max_iter = max(max_iter, runs)
-        if coding.crc_ok(hard, check_poly):
+        if coding.code_block_crc_ok(hard, seg, r):
             cb_ok |= 1 << r
         blocks.append(hard)
     assert position == len(soft)

@@ -240,10 +240,19 @@ module mh_tdec_hard
     crc_clear_r <= scan_start;
   end
 
+  // the transport-block check reads the fillers as zero, so it starts from the value that
+  // reaches the start value after them
+  crc_mats_t check_mats;
+
+  always_comb begin
+    check_mats = scan_tb_crc_r ? i_mats_a : i_mats_b;
+    if (scan_tb_crc_r) check_mats.init = i_mats_a.filler_init[scan_filler_r[3+:CRC_FILLER_IDX_W]];
+  end
+
   mh_crc_engine u_crc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_mats (scan_tb_crc_r ? i_mats_a : i_mats_b),
+      .i_mats (check_mats),
       .i_clear(crc_clear_r),
       .i_valid(s2_valid_r),
       .i_half (s2_half_r),
