@@ -172,9 +172,9 @@ section is silent, the usual LTE rule applies.
    * - scrambling
      - ``c(n)`` the length-31 Gold sequence with ``Nc = 1600``; ``c_init = SEED[SEED_IDX] xor (SUBFRAME << 9)`` on 31 bits; bit ``i`` of the job's ``G`` coded bits is inverted where ``c(i) = 1``
    * - TB CRC
-     - 24 bits from polynomial A over the TB bits, register zero at start, no final inversion, first TB bit first
+     - 24 bits from polynomial A over the TB bits, register at ``CRC_INIT_A`` at start, no final inversion, first TB bit first
    * - segmentation
-     - LTE rule with ``Z = 6144``; code block CRC from polynomial B when ``C > 1``, computed over the code block's filler and data bits; ``F`` filler bits of value 0 at the start of code block 0
+     - LTE rule with ``Z = 6144``; code block CRC from polynomial B when ``C > 1``, register at ``CRC_INIT_B`` at start, computed over the code block's filler and data bits; ``F`` filler bits of value 0 at the start of code block 0
    * - turbo code
      - two 8-state RSC encoders, feedback ``1+D^2+D^3``, feedforward ``1+D+D^3``, QPP interleaver ``pi(i) = (f1*i + f2*i^2) mod K`` from the ``QPP`` table, each encoder terminated separately; streams ``d0``, ``d1``, ``d2`` of ``K+4`` bits with the LTE tail arrangement
    * - rate matching
@@ -962,8 +962,12 @@ Concurrent requests
 
 * A table written while jobs are in flight: a job or code block that has
   already started may use old or new entries, and nothing else is affected.
-  The host writes the tables while no job is in a slot. A polynomial write
-  takes 32 cycles to reach the CRC engines.
+  The host writes the tables while no job is in a slot. A polynomial or
+  start value write takes 32 cycles to reach the CRC engines, and a CRC
+  computed or checked while it does has an undefined result. A polynomial
+  with ``D^0`` clear makes every single code block with fillers fail the
+  decoder's early-stop check, so such a block runs to the iteration cap and
+  its status follows the TB CRC of mh_crc.
 * A carrier's CP lengths and ``TOFF`` take effect at its next marker.
   ``NCO_FREQ`` takes effect at the next symbol read from the ring, so the
   symbol in progress keeps the old frequency. Clearing ``ENABLE`` stops the
