@@ -41,8 +41,9 @@ module mh_crc_engine
 
 `ifndef SYNTHESIS
   a_clear_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear && !i_valid |=> o_crc == $past(i_mats.init));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear && !i_valid |=> o_crc == $past(
+      i_mats.init
+  ));
 `endif
 
 endmodule

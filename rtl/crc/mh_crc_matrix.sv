@@ -135,8 +135,11 @@ module mh_crc_matrix
   a_valid_only_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> state_r != S_STEP);
   a_poly_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != S_START |=> $stable(poly_r) && $stable(init_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != S_START |=> $stable(
+      poly_r
+  ) && $stable(
+      init_r
+  ));
 `endif
 
 endmodule

@@ -123,8 +123,19 @@ module tb_crc_engine;
     void'($fscanf(fd, "%d", n_cases));
     wait_matrices();
     for (int c = 0; c < n_cases; c++) begin
-      void'($fscanf(fd, "%h %h %h %h %d %d %d %d %h", next_a, next_b, next_init_a, next_init_b,
-                    select, lead, zero_block, n_words, expected));
+      void'($fscanf(
+          fd,
+          "%h %h %h %h %d %d %d %d %h",
+          next_a,
+          next_b,
+          next_init_a,
+          next_init_b,
+          select,
+          lead,
+          zero_block,
+          n_words,
+          expected
+      ));
       if (next_a != poly_a || next_b != poly_b || next_init_a != init_a || next_init_b != init_b)
       begin
         poly_a <= next_a;
