@@ -13,48 +13,28 @@ module mh_ram_sp #(
 
   logic [WIDTH-1:0] mem_r[DEPTH];
 
-`ifndef SYNTHESIS
-  localparam int CHUNKS = (WIDTH + 31) / 32;
-
-  // The contents at power-up are unknown, so a word never written reads as X, or as random data
-  // in a two-state simulator. +ram_check_init=<n> makes such a read an assertion failure from
-  // clock edge n on, which leaves out the cycles before the reset of the unit.
-  bit [DEPTH-1:0] written;
-  int check_from;
-  int edges;
-  logic checking;
-
-  initial begin
-    if (!$value$plusargs("ram_check_init=%d", check_from)) check_from = -1;
-  end
-
-  always @(posedge i_clk) edges <= edges + 1;
-
-  assign checking = check_from >= 0 && edges >= check_from;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [WIDTH-1:0] unknown_word();
-    logic [CHUNKS*32-1:0] word;
-`ifdef VERILATOR
-    for (int i = 0; i < CHUNKS; i++) word[i*32+:32] = $urandom();
-`else
-    word = 'x;
-`endif
-    return word[WIDTH-1:0];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-`endif
-
   // read data appears one cycle after the enable and is held until the next read
 `ifndef SYNTHESIS
+  logic             known;
+  logic [WIDTH-1:0] unknown;
+
+  mh_ram_check #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_check (
+      .i_clk    (i_clk),
+      .i_we     (i_en && i_we),
+      .i_waddr  (i_addr),
+      .i_re     (i_en && !i_we),
+      .i_raddr  (i_addr),
+      .o_known  (known),
+      .o_unknown(unknown)
+  );
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      if (i_we) begin
-        mem_r[i_addr]   <= i_wdata;
-        written[i_addr] <= 1'b1;
-      end else begin
-        o_rdata <= written[i_addr] ? mem_r[i_addr] : unknown_word();
-      end
+      if (i_we) mem_r[i_addr] <= i_wdata;
+      else o_rdata <= known ? mem_r[i_addr] : unknown;
     end
   end
 `else
@@ -64,11 +44,6 @@ module mh_ram_sp #(
       else o_rdata <= mem_r[i_addr];
     end
   end
-`endif
-
-`ifndef SYNTHESIS
-  a_read_written :
-  assert property (@(posedge i_clk) i_en && !i_we && checking |-> written[i_addr]);
 `endif
 
 endmodule
