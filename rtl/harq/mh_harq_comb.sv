@@ -97,12 +97,12 @@ module mh_harq_comb
   logic write_back_r;
   logic blk_sent_r;
   logic rerun;
+  logic head_error;
   logic drop;
   logic [AXI_ADDR_W-1:0] blk_addr_r;
   logic [8:0] blk_beats_r;
   logic blk_abort;
   logic stg_fire;
-  logic stg_same;
   logic [STEPS_PER_BEAT-1:0][2:0][LLR_W-1:0] combined;
 
   logic [STEPS_PER_BEAT-1:0][2:0][STAGE_W-1:0] stg_sums;
@@ -167,13 +167,16 @@ module mh_harq_comb
       bk_r <= BK_IDLE;
     end else begin
       case (bk_r)
-        BK_IDLE: if (i_stg_valid) bk_r <= i_killed[i_stg_hdr.slot] ? BK_DROP : BK_SETUP;
+        // a block whose kill arrives with its first beat is withdrawn by the drain
+        BK_IDLE:
+        if (i_stg_valid && !(i_kill_valid && i_kill_slot == i_stg_hdr.slot)) begin
+          bk_r <= i_killed[i_stg_hdr.slot] ? BK_DROP : BK_SETUP;
+        end
         BK_SETUP: bk_r <= BK_WAIT_FETCH;
         BK_WAIT_FETCH: if (!retx_r || !i_fetch_busy) bk_r <= BK_RUN;
         BK_RUN: if (stg_fire && i_stg.last) bk_r <= write_back_r ? BK_FINISH : BK_IDLE;
         BK_FINISH: if (pk_final_r && pk_count_r == '0 && !pk_emit) bk_r <= BK_IDLE;
-        BK_DROP:
-        if ((stg_fire && i_stg.last) || (i_stg_valid && i_stg_hdr != hdr_r)) bk_r <= BK_IDLE;
+        BK_DROP: if (stg_fire && i_stg.last) bk_r <= BK_IDLE;
         default: bk_r <= BK_IDLE;
       endcase
     end
@@ -195,9 +198,10 @@ module mh_harq_comb
   end
 
   // a fetch error at the head of the pass drops what the pass produced and runs it again
-  // from the staging slot with stored values of zero
-  assign rerun = bk_r == BK_RUN && retx_r && i_stg_valid && stg_same &&
-      i_step_count >= 6'(STEPS_PER_BEAT) && |i_step_error && !blk_abort;
+  // from the staging slot with stored values of zero; the beat already offered to the decoder
+  // is delivered first, so the restart follows it
+  assign head_error = retx_r && i_step_count >= 6'(STEPS_PER_BEAT) && |i_step_error;
+  assign rerun = bk_r == BK_RUN && head_error && i_stg_valid && !o_dec_valid && !blk_abort;
   assign drop = blk_abort || rerun;
   assign o_stg_rerun = rerun;
   assign o_dec_restart = rerun && blk_sent_r;
@@ -229,13 +233,9 @@ module mh_harq_comb
     end
   end
 
-  // the staging drain withdraws a block on its own parity error ahead of the job's kill, so a
-  // block with another header waits until that kill has ended the pass
-  assign stg_same = i_stg_hdr == hdr_r;
-
-  assign o_stg_ready = (bk_r == BK_DROP && stg_same) || (bk_r == BK_RUN && stg_same &&
+  assign o_stg_ready = (bk_r == BK_DROP) || (bk_r == BK_RUN &&
       (!o_dec_valid || i_dec_ready) &&
-      (!retx_r || i_step_count >= 6'(STEPS_PER_BEAT)) &&
+      (!retx_r || i_step_count >= 6'(STEPS_PER_BEAT)) && !head_error &&
       (!write_back_r || (pk_count_r <= (PK_W + 1)'(PK_DEPTH - STEPS_PER_BEAT) &&
                          wb_count_r <= (WB_W + 1)'(WB_DEPTH - 2) &&
                          awq_count <= 5'(AWQ_DEPTH - 3)))) && !drop;
@@ -252,7 +252,7 @@ module mh_harq_comb
       o_dec_valid <= 1'b0;
     end else if (stg_fire && bk_r == BK_RUN) begin
       o_dec_valid <= 1'b1;
-    end else if (i_dec_ready || (i_kill_valid && i_kill_slot == o_dec_hdr.slot) || rerun) begin
+    end else if (i_dec_ready || (i_kill_valid && i_kill_slot == o_dec_hdr.slot)) begin
       o_dec_valid <= 1'b0;
     end
   end
@@ -456,21 +456,18 @@ module mh_harq_comb
   end
 
 `ifndef SYNTHESIS
-  // a block is held or withdrawn whole; a withdrawn one never continues
+  // a rerun restarts the block at the drain, so it is the only exemption besides the kill
   a_stg_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_stg_valid && !o_stg_ready && !(i_kill_valid && i_kill_slot == i_stg_hdr.slot) && !rerun |=>
-      !i_stg_valid || (i_stg_hdr != $past(
-      i_stg_hdr
-  )) || $stable(
+      i_stg_valid && $stable(
       i_stg
+  ) && $stable(
+      i_stg_hdr
   ));
-  a_withdrawn_block_ended :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bk_r == BK_RUN && i_stg_valid && !stg_same |-> !stg_fire);
   a_dec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dec_valid && !i_dec_ready && !(i_kill_valid && i_kill_slot == o_dec_hdr.slot) && !rerun |=>
+      o_dec_valid && !i_dec_ready && !(i_kill_valid && i_kill_slot == o_dec_hdr.slot) |=>
       o_dec_valid && $stable(
       o_dec
   ) && $stable(

@@ -85,6 +85,7 @@ module mh_rrec
   /* verilator lint_on UNUSEDSIGNAL */
   logic [N_JOB_SLOTS-1:0] killed_r;
   logic [N_JOB_SLOTS-1:0] kill_now;
+  logic [N_JOB_SLOTS-1:0] kill_in;
   logic parity_err;
   logic [SLOT_W-1:0] parity_err_job;
 
@@ -183,14 +184,17 @@ module mh_rrec
 
   // kill and parity decode
   always_comb begin
-    kill_now = '0;
-    if (i_kill_valid) kill_now[i_kill_slot] = 1'b1;
+    kill_in = '0;
+    if (i_kill_valid) kill_in[i_kill_slot] = 1'b1;
+    kill_now = kill_in;
     if (parity_err) kill_now[parity_err_job] = 1'b1;
   end
 
+  // a block on the drain output is held until the job's kill, even after its own parity error
   always_comb begin
     for (int i = 0; i < N_STAGE_SLOTS; i++) begin
-      ss_abort[i] = kill_now[ss_job_r[i]] && ss_r[i] inside {SS_ACC, SS_SETTLE, SS_FULL, SS_DRAIN};
+      if (ss_r[i] == SS_DRAIN) ss_abort[i] = kill_in[ss_job_r[i]];
+      else ss_abort[i] = kill_now[ss_job_r[i]] && ss_r[i] inside {SS_ACC, SS_SETTLE, SS_FULL};
     end
   end
 
@@ -564,7 +568,7 @@ module mh_rrec
     if (drain_start) drain_slot_r <= order_r[0];
   end
 
-  assign drain_abort = drain_active && (ss_abort[drain_slot_r] || drain_parity_err);
+  assign drain_abort = drain_active && ss_abort[drain_slot_r];
 
   mh_rrec_drain u_drain (
       .i_clk       (i_clk),

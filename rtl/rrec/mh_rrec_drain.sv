@@ -32,6 +32,7 @@ module mh_rrec_drain
   typedef logic signed [STAGE_W-1:0] sum_t;
 
   logic active_r;
+  logic poisoned_r;
   logic [ROW_W-1:0] rows_r;
   cb_hdr_t hdr_r;
 
@@ -73,11 +74,12 @@ module mh_rrec_drain
   end
 
   // a restart reads the block again from its first row
-  assign restart   = i_restart && active_r && !i_abort;
+  assign restart = i_restart && active_r && !i_abort;
 
   // row reads
-  assign rd_issue  = active_r && reading_r && !rb_full_r[rd_row_r[0]] && !i_abort && !restart;
-  assign o_rd_en   = rd_issue;
+  assign rd_issue  = active_r && reading_r && !rb_full_r[rd_row_r[0]] && !poisoned_r && !i_abort &&
+      !restart;
+  assign o_rd_en = rd_issue;
   assign o_rd_addr = BANK_ADDR_W'({rd_row_r, rd_grp_r});
 
   always_ff @(posedge i_clk) begin
@@ -131,7 +133,7 @@ module mh_rrec_drain
   assign em_buf = em_row_r[0];
   assign em_last = em_row_r == rows_r - 1'b1 && em_grp_r == GRP_W'(GROUPS_PER_ROW - 1);
   assign em_fire = active_r && rb_full_r[em_buf] && (!out_valid_r || i_stg_ready) &&
-      !(out_valid_r && out_last_r) && !i_abort && !restart;
+      !(out_valid_r && out_last_r) && !poisoned_r && !i_abort && !restart;
 
   always_comb begin
     for (int s = 0; s < STEPS_PER_BEAT; s++) begin
@@ -193,6 +195,13 @@ module mh_rrec_drain
     else if (o_done) active_r <= 1'b0;
   end
 
+  // after a parity error no further beat leaves, and the beat already shown stays until it is
+  // taken or the job's kill aborts the block
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_start) poisoned_r <= 1'b0;
+    else if (o_parity_err) poisoned_r <= 1'b1;
+  end
+
   assign o_active = active_r;
   assign o_done = active_r && out_valid_r && out_last_r && i_stg_ready && !restart;
   assign o_parity_err = rd_valid_r && active_r && (|parity_bad);
@@ -215,6 +224,8 @@ module mh_rrec_drain
   a_row_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r && reading_r |-> rd_row_r >= em_row_r && rd_row_r <= em_row_r + ROW_W'(2));
+  a_poisoned_no_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) poisoned_r |-> !em_fire && !rd_issue);
   a_first_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> i_nd != '0 && i_nd[1:0] == 2'b00);

@@ -877,6 +877,66 @@ module mh_bdm
   assert property (@(posedge i_clk) o_car_tready == {N_CARRIERS{i_rst_n}});
   a_kill_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_valid |-> !$isunknown(kill_slot));
+
+  // valid and data held until ready, unless the job's kill ends the transfer
+  property p_hold(valid, ready, data, ended);
+    @(posedge i_clk) disable iff (!i_rst_n) valid && !ready && !ended |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  a_smp_hold :
+  assert property (p_hold(smp_valid, smp_ready, smp, 1'b0));
+  a_fe_job_hold :
+  assert property (p_hold(
+      fe_job_valid, fe_job_ready, fe_job, kill_valid && kill_slot == fe_job.slot
+  ));
+  a_re_hold :
+  assert property (p_hold(re_valid, re_ready, re, kill_valid && kill_slot == re.slot));
+  a_eq_hold :
+  assert property (p_hold(eq_valid, eq_ready, eq, kill_valid && kill_slot == eq.slot));
+  a_td_hold :
+  assert property (p_hold(td_valid, td_ready, td, kill_valid && kill_slot == td.slot));
+  a_llr_hold :
+  assert property (p_hold(llr_valid, llr_ready, llr, kill_valid && kill_slot == llr.slot));
+  a_be_job_hold :
+  assert property (p_hold(
+      be_job_valid, be_job_ready, be_job, kill_valid && kill_slot == be_job.slot
+  ));
+  a_seg_hold :
+  assert property (p_hold(seg_valid, seg_ready, {seg_tb_size, seg_modulation, seg_num_rb}, 1'b0));
+  a_acq_hold :
+  assert property (p_hold(acq_valid, acq_ready, acq, 1'b0));
+  a_rel_hold :
+  assert property (p_hold(rel_valid, rel_ready, rel, 1'b0));
+  a_enc_job_hold :
+  assert property (p_hold(
+      enc_job_valid, enc_job_ready, enc_job, kill_valid && kill_slot == enc_job.slot
+  ));
+
+  // mh_harq asks for a rerun of the staged block after a fetch error, which restarts the drain
+  a_stg_hold :
+  assert property (p_hold(
+      stg_valid, stg_ready, {stg_hdr, stg}, (kill_valid && kill_slot == stg_hdr.slot) || stg_rerun
+  ));
+  a_dec_hold :
+  assert property (p_hold(
+      dec_valid, dec_ready, {dec_hdr, dec}, kill_valid && kill_slot == dec_hdr.slot
+  ));
+  a_bits_hold :
+  assert property (p_hold(
+      bits_valid, bits_ready, {bits_hdr, bits, result}, kill_valid && kill_slot == bits_hdr.slot
+  ));
+
+  // requester ports of the bus
+  for (genvar r = 0; r < N_REQ; r++) begin : g_bus_hold
+    a_ar_hold :
+    assert property (p_hold(ar_valid[r], ar_ready[r], {ar_addr[r], ar_len[r], ar_id[r]}, 1'b0));
+    a_aw_hold :
+    assert property (p_hold(aw_valid[r], aw_ready[r], {aw_addr[r], aw_len[r], aw_id[r]}, 1'b0));
+    a_w_hold :
+    assert property (p_hold(w_valid[r], w_ready[r], {w_data[r], w_strb[r], w_last[r]}, 1'b0));
+  end
 `endif
 
 endmodule

@@ -130,6 +130,9 @@ def main():
     # parity flipped on the first write of a job; the testbench kills it on the error
     jobs.append(Job(41, 2, 1, 1056, e_list=[4000], inject=1))
     jobs.append(Job(9, 2, 1, 1056, e_list=[4000], stall=1))
+    # parity flipped on a write in row 10, which only the drain reads again; the testbench
+    # answers with a late kill, and the drain must hold the beat it shows until then
+    jobs.append(Job(43, 2, 0, 1056, e_list=[3000], inject=5))
     # the air format table at every rv, R even (K = 40, 1,056) and R odd (K = 64, 1,024, 6,080)
     for k in (40, 64, 1024, 1056, 6080):
         for rv in range(4):

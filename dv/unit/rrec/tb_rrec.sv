@@ -7,6 +7,7 @@ module tb_rrec;
   localparam int MAX_TABLES = 8;
   localparam int RERUN_SLOT = 10;
   localparam int RERUN_BEAT = 50;
+  localparam int LATE_KILL = 40;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -21,6 +22,7 @@ module tb_rrec;
   logic [3:0][6:0] rv_col;
   logic stg_valid;
   logic stg_ready;
+  logic ready_r;
   cb_hdr_t stg_hdr;
   stage_beat_t stg;
   logic init_done;
@@ -133,29 +135,64 @@ module tb_rrec;
     if (n_errors < 20) $display("error at cycle %0d: %s", cycle, msg);
   endtask
 
-  // parity errors are answered with a kill, as the controller would
+  // parity errors are answered with a kill, as the controller would; an error found by the
+  // drain of a job armed part way through (inject above 1) gets its kill LATE_KILL cycles later
   logic kill_req;
   logic [SLOT_W-1:0] kill_req_slot;
+  logic late_kill;
+  logic [SLOT_W-1:0] late_slot;
+  int late_count = 0;
+  int n_held_late = 0;
+  bit late_seen = 0;
   always @(posedge i_clk) begin
     if (i_rst_n && parity_err_valid) begin
       n_parity++;
       if (job_inject_slot(int'(parity_err_slot)) == 0)
         error($sformatf("parity error on slot %0d", parity_err_slot));
+      if (job_inject_slot(int'(parity_err_slot)) > 1) begin
+        late_count <= LATE_KILL;
+        late_slot  <= parity_err_slot;
+        late_seen  <= 1;
+      end
+    end else if (late_count != 0) begin
+      late_count <= late_count - 1;
     end
+    if (i_rst_n && late_count != 0 && stg_valid && !stg_ready) n_held_late++;
   end
 
   function automatic int job_inject_slot(input int slot);
-    for (int j = 0; j < n_jobs; j++) if (job_slot[j] == slot && job_inject[j] != 0) return 1;
+    for (int j = 0; j < n_jobs; j++) if (job_slot[j] == slot && job_inject[j] != 0) return job_inject[j];
     return 0;
   endfunction
 
+  assign late_kill = late_count == 1;
+
   always_comb begin
-    kill_valid = kill_req || parity_err_valid;
-    kill_slot  = parity_err_valid ? parity_err_slot : kill_req_slot;
+    kill_valid = kill_req || (parity_err_valid && job_inject_slot(int'(parity_err_slot)) == 1) ||
+        late_kill;
+    kill_slot = late_kill ? late_slot : (parity_err_valid ? parity_err_slot : kill_req_slot);
   end
 
-  // output ready with optional back-pressure
-  always @(posedge i_clk) stg_ready <= stall_mode ? ($urandom_range(0, 2) != 0) : 1'b1;
+  // output ready with optional back-pressure; a block of a job armed part way through is taken
+  // one cycle in four, so that a beat waits when the drain finds the error, and ready stays low
+  // from that error until the late kill
+  always @(posedge i_clk) ready_r <= stall_mode ? ($urandom_range(0, 2) != 0) : 1'b1;
+  assign stg_ready = (job_inject_slot(int'(stg_hdr.slot)) > 1 ? cycle % 4 == 0 : ready_r) &&
+      !u_dut.drain_parity_err && late_count == 0 &&
+      !(parity_err_valid && job_inject_slot(int'(parity_err_slot)) > 1);
+
+  // a beat shown is held, with its data, until it is taken, the kill of its job or a rerun
+  logic held_r = 1'b0;
+  cb_hdr_t held_hdr_r;
+  stage_beat_t held_beat_r;
+  always @(posedge i_clk) begin
+    if (i_rst_n && held_r && !(stg_valid && stg_hdr == held_hdr_r && stg == held_beat_r))
+      error($sformatf("slot %0d: staged beat withdrawn or changed before it was taken", held_hdr_r.slot));
+    held_r <= i_rst_n && stg_valid && !stg_ready && !(kill_valid && kill_slot == stg_hdr.slot) &&
+        !stg_rerun;
+    held_hdr_r <= stg_hdr;
+    held_beat_r <= stg;
+  end
 
   // monitor
   int beat_in_block = 0;
@@ -340,9 +377,11 @@ module tb_rrec;
       if (job_inject[j] != 0) begin
         // wait for the previous jobs to leave, so the flipped write belongs to this job
         while (busy != '0) @(posedge i_clk);
-        parity_inject <= 1'b1;
-        @(posedge i_clk);
-        parity_inject <= 1'b0;
+        if (job_inject[j] == 1) begin
+          parity_inject <= 1'b1;
+          @(posedge i_clk);
+          parity_inject <= 1'b0;
+        end
         killed_slot[job_slot[j]] = 1'b1;
       end
       if (job_table[j] != cur_table) begin
@@ -388,6 +427,13 @@ module tb_rrec;
         @(posedge i_clk);
         while (!llr_ready) @(posedge i_clk);
         n += job_qm[j];
+        // arm the flip for a write part way through the block
+        if (job_inject[j] > 1 && n == job_inject[j] * job_qm[j]) begin
+          llr_valid <= 1'b0;
+          parity_inject <= 1'b1;
+          @(posedge i_clk);
+          parity_inject <= 1'b0;
+        end
       end
       llr_valid <= 1'b0;
       if (job_kill_at[j] == -2) begin
@@ -403,7 +449,9 @@ module tb_rrec;
     repeat (100) @(posedge i_clk);
     while (busy != '0) @(posedge i_clk);
     if (pos != n_llr) error($sformatf("used %0d of %0d soft values", pos, n_llr));
-    if (n_parity != 1) error($sformatf("%0d parity errors reported, expected 1", n_parity));
+    if (n_parity != 2) error($sformatf("%0d parity errors reported, expected 2", n_parity));
+    if (!late_seen || n_held_late == 0)
+      error("no staged beat was waiting when the drain found its parity error");
     if (!rerun_done) error("no rerun was requested");
     for (int t = 0; t < n_tables; t++)
     if (!table_used[t]) error($sformatf("start column table %0d not used", t));
