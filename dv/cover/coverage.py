@@ -2,6 +2,7 @@
 import argparse
 import collections
 import concurrent.futures
+import csv
 import importlib.util
 import pathlib
 import re
@@ -122,13 +123,30 @@ def expand(spec):
 
 
 def load_exclusions(path):
+    """(file, line number) pairs of the exclusion table in the coverage README"""
+    rows = []
+    lines = path.read_text().splitlines()
+    inside = False
+    for line in lines:
+        if line.startswith(".. csv-table:: Exclusions"):
+            inside = True
+            continue
+        if inside:
+            if line and not line.startswith(" "):
+                break
+            text = line.strip()
+            if text and not text.startswith(":"):
+                rows.append(text)
     excluded = set()
-    if not path.exists():
-        return excluded
-    for line in path.read_text().splitlines():
-        line = line.split("#", 1)[0].split()
-        if len(line) >= 2:
-            excluded.add((line[0], int(line[1])))
+    for row in csv.reader(rows, skipinitialspace=True):
+        if len(row) < 3 or row[0] == "file":
+            continue
+        source, pattern = row[0], row[1]
+        found = [number for number, text in enumerate((ROOT / source).read_text().splitlines(), 1)
+                 if pattern in text]
+        if not found:
+            raise SystemExit(f"exclusion not found: {source}: {pattern}")
+        excluded.update((source, number) for number in found)
     return excluded
 
 
@@ -138,58 +156,66 @@ def report(args):
         print(f"coverage data missing: {merged.relative_to(ROOT)}")
         return 1
     points = read_points(merged)
-    excluded = load_exclusions(ROOT / "dv" / "cover" / "exclusions.txt")
+    excluded = load_exclusions(ROOT / "dv" / "cover" / "README.rst")
 
     # lines and branches merged over instances, files of each unit
-    lines = collections.defaultdict(int)
+    lines = {}
     branches = collections.defaultdict(int)
     user = collections.defaultdict(int)
     for fields, count in points:
         source = fields.get("f", "")
         kind = fields.get("t", "")
-        if kind == "user" and "/cover/" in fields.get("page", "") + source:
+        if kind == "user" and source.startswith("dv/cover/"):
             user[fields.get("o", "")] += count
             continue
-        if not source.startswith("rtl/") or GENERATED.search(source):
+        if not source.startswith("rtl/") or GENERATED.search(source) or kind not in ("line", "branch"):
             continue
-        key = (source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
         if kind == "branch":
-            if (source, key[1]) not in excluded:
-                branches[key] += count
-        if kind in ("line", "branch"):
-            for number in expand(fields.get("S", fields["l"])):
-                if (source, number) not in excluded:
-                    lines[(source, number)] = max(lines[(source, number)], count) if (source, number) in lines else count
+            branches[(source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
+        for number in expand(fields.get("S", fields["l"])):
+            lines[(source, number)] = max(lines.get((source, number), 0), count)
 
-    units = collections.defaultdict(lambda: [0, 0, 0, 0])
-    for (source, _), count in lines.items():
+    # an excluded line or branch leaves the total unless a test reaches it
+    units = collections.defaultdict(lambda: [0, 0, 0, 0, 0, 0])
+    stale = set()
+    for (source, number), count in lines.items():
         unit = units[source.split("/")[1]]
+        if count == 0 and (source, number) in excluded:
+            unit[4] += 1
+            continue
+        stale.update([(source, number)] if (source, number) in excluded else [])
         unit[0] += count > 0
         unit[1] += 1
-    for key, count in branches.items():
-        unit = units[key[0].split("/")[1]]
+    for (source, number, _, _), count in branches.items():
+        unit = units[source.split("/")[1]]
+        if count == 0 and (source, number) in excluded:
+            unit[5] += 1
+            continue
         unit[2] += count > 0
         unit[3] += 1
 
     status = 0
-    print(f"{'unit':8s} {'lines':>13s} {'%':>6s} {'branches':>13s} {'%':>6s}")
+    print(f"{'unit':8s} {'lines':>13s} {'%':>6s} {'branches':>11s} {'%':>6s} {'excluded':>9s}")
     for name in sorted(units):
-        hit, total, bhit, btotal = units[name]
+        hit, total, bhit, btotal, lines_out, branches_out = units[name]
         line_pct = 100.0 * hit / total if total else 100.0
         branch_pct = 100.0 * bhit / btotal if btotal else 100.0
         low = line_pct < LINE_TARGET or branch_pct < BRANCH_TARGET
-        print(f"{name:8s} {hit:6d}/{total:<6d} {line_pct:6.1f} {bhit:6d}/{btotal:<6d} {branch_pct:6.1f}"
-              f"{'  below target' if low else ''}")
+        print(f"{name:8s} {hit:6d}/{total:<6d} {line_pct:6.1f} {bhit:5d}/{btotal:<5d} {branch_pct:6.1f}"
+              f" {lines_out:4d}/{branches_out:<4d}{'  below target' if low else ''}")
         if low and args.strict:
             status = 1
+    open_branches = {(source, number) for (source, number, _, _), count in branches.items() if count == 0}
+    for source, number in sorted(stale - open_branches):
+        print(f"note: excluded line reached by a test: {source}:{number}")
 
     if args.uncovered:
         with open(ROOT / args.build / "uncovered.txt", "w") as handle:
             for (source, number), count in sorted(lines.items()):
-                if count == 0:
+                if count == 0 and (source, number) not in excluded:
                     handle.write(f"{source} {number} line\n")
             for (source, number, column, comment), count in sorted(branches.items()):
-                if count == 0:
+                if count == 0 and (source, number) not in excluded:
                     handle.write(f"{source} {number} branch {comment} col {column}\n")
 
     required = [line.split("#", 1)[0].strip() for line in
