@@ -139,14 +139,14 @@ def load_exclusions(path):
                 rows.append(text)
     excluded = set()
     for row in csv.reader(rows, skipinitialspace=True):
-        if len(row) < 3 or row[0] == "file":
+        if len(row) < 4 or row[0] == "file":
             continue
-        source, pattern = row[0], row[1]
+        source, pattern, count = row[0], row[1], int(row[2])
         found = [number for number, text in enumerate((ROOT / source).read_text().splitlines(), 1)
-                 if pattern in text]
+                 if text.strip().startswith(pattern)]
         if not found:
             raise SystemExit(f"exclusion not found: {source}: {pattern}")
-        excluded.update((source, number) for number in found)
+        excluded.update((source, number + offset) for number in found for offset in range(count))
     return excluded
 
 
