@@ -480,7 +480,7 @@ module tb_ctl;
         seg_legal <= legal;
         seg_rsp_valid <= 1'b1;
       end else begin
-        seg_ready <= 1'b1;
+        seg_ready <= !stall_handshakes || ($urandom_range(0, 2) == 0);
       end
     end
   end
@@ -497,8 +497,18 @@ module tb_ctl;
   int rel_invalidate[int];
   harq_acq_t acq_q[$];
 
-  assign acq_ready = 1'b1;
-  assign rel_ready = 1'b1;
+  // test_handshake_stalls holds the acquire, release and segmentation ports back at random
+  bit stall_handshakes = 1'b0;
+  logic acq_open;
+  logic rel_open;
+
+  always @(posedge i_clk) begin
+    acq_open <= !stall_handshakes || ($urandom_range(0, 2) == 0);
+    rel_open <= !stall_handshakes || ($urandom_range(0, 2) == 0);
+  end
+
+  assign acq_ready = acq_open;
+  assign rel_ready = rel_open;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1136,6 +1146,7 @@ module tb_ctl;
     test_encode_order();
     test_encode_illegal();
     test_encode_kill();
+    test_handshake_stalls();
 
     check_statistics();
     $display("job field checks %0d, statistics checked after %0d tests", field_checks, stat_tests);
@@ -1170,6 +1181,20 @@ module tb_ctl;
     if (cpl_prod != 13'd4) fail($sformatf("CPL_PROD %0d want 12 mod 8 = 4", cpl_prod));
     if (fe_order != be_order) fail("front-end and back-end job orders differ");
     if (acquires != 12 || releases != 12) fail("acquire or release count");
+    if (!idle) fail("slots left occupied");
+  endtask
+
+  // jobs through an acquire, release and segmentation port that hold their ready low at random
+  task automatic test_handshake_stalls();
+    $display("[%0d] handshake stalls", cycle);
+    reset_dut(2, 3);
+    stall_handshakes = 1'b1;
+    for (int j = 0; j < 8; j++) post(good(40 + j, j % 2, 60, far_deadline()), ST_OK);
+    subframe_ready(0, 60);
+    subframe_ready(1, 60);
+    wait_completed(8, 40000);
+    stall_handshakes = 1'b0;
+    if (acquires != 8 || releases != 8) fail("acquire or release count");
     if (!idle) fail("slots left occupied");
   endtask
 
