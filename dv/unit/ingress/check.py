@@ -107,13 +107,17 @@ def main():
 
     # events
     counts = defaultdict(Counter)
+    late_counts = defaultdict(Counter)
     sf_bad = []
     subframes = defaultdict(list)
     with open(os.path.join(build, "events.txt")) as f:
         for line in f:
             parts = line.split()
             if parts[0] in ("overrun", "underrun"):
-                counts[parts[0]][parts[1]] += 1
+                if int(parts[2]) < spec["events"].get("exact_until", 1 << 62):
+                    counts[parts[0]][parts[1]] += 1
+                else:
+                    late_counts[parts[0]][parts[1]] += 1
             elif parts[0] == "sf_bad":
                 sf_bad.append([int(parts[1]), int(parts[2])])
             elif parts[0] == "subframe":
@@ -130,6 +134,13 @@ def main():
         for c, n in events.get(f"{kind}_min", {}).items():
             if counts[kind][c] < n:
                 failures.append(f"{kind} pulses on carrier {c}: {counts[kind][c]}, expected at least {n}")
+        for c, n in events.get(f"{kind}_after", {}).items():
+            if late_counts[kind][c] < n:
+                failures.append(f"{kind} pulses on carrier {c} in phase C: {late_counts[kind][c]}, "
+                                f"expected at least {n}")
+        for c, n in late_counts[kind].items():
+            if c not in events.get(f"{kind}_after", {}):
+                failures.append(f"{n} {kind} pulses on carrier {c} in phase C, expected none")
     for c, numbers in events["subframes"].items():
         if subframes[c] != numbers:
             failures.append(f"carrier {c} subframe numbers {subframes[c]}, expected {numbers}")
@@ -141,6 +152,7 @@ def main():
     print(f"derotation: max abs error {max_err:.2f} LSB, worst margin to bound {-worst_excess:.2f} LSB, "
           f"snr {snr:.1f} dB")
     print(f"overrun {dict(counts['overrun'])} underrun {dict(counts['underrun'])} sf_bad {sf_bad}")
+    print(f"phase C: overrun {dict(late_counts['overrun'])} underrun {dict(late_counts['underrun'])}")
     for line in failures[:30]:
         print(line)
     if failures:

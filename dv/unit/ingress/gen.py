@@ -77,6 +77,36 @@ def symbols(stream, carrier, cfg, start, number, enable_index=0):
     return out
 
 
+# phase C: a carrier at one sample per cycle into a stalled output, then at half rate so that
+# the ring drains
+OVERRUN_PHASE_CYCLES = 4 * (600 + SF + 3 * 2400) + 40000
+OVERRUN_STALL_AT = 5000
+OVERRUN_STALL = 6000
+OVERRUN_DRAIN = 12000
+
+
+def overrun_times(length, start, ready):
+    times = np.empty(length, dtype=np.int64)
+    t = start
+    for i in range(length):
+        if i == OVERRUN_STALL_AT:
+            ready[t:t + OVERRUN_STALL] = 0
+        times[i] = t
+        t += 1 if i < OVERRUN_STALL_AT + OVERRUN_STALL else 2
+    return times
+
+
+def overrun_status(n, s, first):
+    """Symbols across the overrun may be dropped, later ones of that subframe are bad."""
+    if n != first:
+        return "good"
+    if s["last"] < OVERRUN_STALL_AT:
+        return "good"
+    if s["first"] >= OVERRUN_STALL_AT + OVERRUN_STALL + OVERRUN_DRAIN:
+        return "bad"
+    return "optional"
+
+
 def main():
     out = sys.argv[1]
     rng = np.random.default_rng(SEED)
@@ -126,7 +156,7 @@ def main():
         times.append(sample_times)
         total_a = max(total_a, t + 20)
     end_a = total_a + 40000
-    length = end_a + 100 + 40 + sb.length + 6000 + 6000 + 30000
+    length = end_a + 100 + 40 + sb.length + 6000 + 6000 + 30000 + OVERRUN_PHASE_CYCLES
     ready = np.ones(length, dtype=np.int64)
     ready[:end_a] = (rng.random(end_a) >= 0.1).astype(np.int64)
     enable = np.zeros((4, length), dtype=np.int64)
@@ -155,7 +185,6 @@ def main():
             t += 6000
         tb_times[i] = t
         t += 1
-    length = t + 30000
     t1 = tb0 + 20
     tb1_times = np.empty(sb1.length, dtype=np.int64)
     gaps = rng.geometric(0.2, sb1.length)
@@ -170,6 +199,22 @@ def main():
     data[0, tb_times] = ((sb.x.imag.astype(np.int64) & 0xFFFF) << 16) | (sb.x.real.astype(np.int64) & 0xFFFF)
     user[0, tb_times] = [sb.tuser(i) for i in range(sb.length)]
     enable[0, t + 5:] = 0
+
+    # phase C: ring overrun on carriers 1 and 3, one after the other
+    phase_c = t + 1000
+    overrun_streams = []
+    tc = phase_c
+    for c, number, marker in ((1, 910, 600), (3, 930, 40)):
+        stream = Stream(rng, marker + SF + 3 * 2400, {marker: number, marker + SF: number + 1})
+        stream_times = overrun_times(stream.length, tc + 5, ready)
+        enable[c, tc:stream_times[-1] + 5] = 1
+        valid[c, stream_times] = 1
+        data[c, stream_times] = (((stream.x.imag.astype(np.int64) & 0xFFFF) << 16)
+                                 | (stream.x.real.astype(np.int64) & 0xFFFF))
+        user[c, stream_times] = [stream.tuser(i) for i in range(stream.length)]
+        overrun_streams.append((c, number, stream, stream_times))
+        tc = int(stream_times[-1]) + 1000
+    length = tc + 30000
 
     # reset while the last symbols of phase A are streaming, then a sample on
     # carrier 2 in the first cycle after reset
@@ -242,17 +287,22 @@ def main():
         return "good"
     add(sb, 0, cfgs[0], b_status, tb_times)
     add(sb1, 1, cfgs[1], lambda n, s: "good", tb1_times)
+    for c, number, stream, stream_times in overrun_streams:
+        add(stream, c, cfgs[c], lambda n, s, first=number: overrun_status(n, s, first), stream_times)
 
     events = {
-        "sf_bad": [[2, 100], [3, 500], [3, 501], [0, 900]],
+        "sf_bad": [[2, 100], [3, 500], [3, 501], [0, 900], [1, 910], [3, 930]],
         "overrun_exact": {"1": 0, "2": 1, "3": 0},
         "overrun_min": {"0": 1},
         "underrun_exact": {"0": 0, "1": 0, "2": 0, "3": 2},
+        # the exact counts hold before phase C, which adds overruns on carriers 1 and 3 only
+        "exact_until": phase_c,
+        "overrun_after": {"1": 1, "3": 1},
         "subframes": {
             "0": [5, 6, 900, 901],
-            "1": [1022, 1023, 7, 300],
+            "1": [1022, 1023, 7, 300, 910, 911],
             "2": [100, 102],
-            "3": [500, 501, 502],
+            "3": [500, 501, 502, 930, 931],
         },
     }
     with open(os.path.join(out, "expected.json"), "w") as f:
