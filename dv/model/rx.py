@@ -293,7 +293,6 @@ def decode_soft(desc, soft, config, mode="NEW", stored=None, flags=0):
     """Rate recovery, combining, decoding and CRC checks of one job's soft values."""
     seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
     poly_a = tables.crc_poly_a()
-    poly_b = tables.crc_poly_b()
     scale = config.ext_scale_eighths / 8.0
     blocks = []
     buffers = []
@@ -318,16 +317,11 @@ def decode_soft(desc, soft, config, mode="NEW", stored=None, flags=0):
         if r == 0 and seg.filler:
             decoder_in[0, :seg.filler] = coding.LLR_MAX
         f1, f2 = tables.qpp_params(k)
-
-        # a single code block is checked by the TB CRC, which does not cover the fillers
-        def block_ok(bits, r=r):
-            return coding.code_block_crc_ok(bits, seg, r, poly_a, poly_b)
-
-        check = block_ok if config.early_stop else None
+        check = (lambda bits, r=r: coding.code_block_crc_ok(bits, seg, r)) if config.early_stop else None
         hard, runs = turbo.maxlog_decode(decoder_in[0], decoder_in[1], decoder_in[2], f1, f2,
                                          config.iterations, scale, check)
         max_iter = max(max_iter, runs)
-        if block_ok(hard):
+        if coding.code_block_crc_ok(hard, seg, r):
             cb_ok |= 1 << r
         blocks.append(hard)
     assert position == len(soft)
