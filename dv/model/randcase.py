@@ -13,6 +13,8 @@ import coding  # noqa: E402
 import enccase  # noqa: E402
 import mkcase  # noqa: E402
 import rx  # noqa: E402
+import tables  # noqa: E402
+import tdec_fixed  # noqa: E402
 
 SAMPLE_PERIOD = 5
 STREAM_SUBFRAMES = 5
@@ -671,6 +673,9 @@ class Planner:
         ok = result.status == rx.OK
         if ok and not np.array_equal(result.tb_bits, job.tb):
             raise AssertionError("%s: model decoded wrong bits with a passing CRC" % self.name)
+        if fixed_point_passes(desc, result, b.config) != ok:
+            raise Replan("descriptor %d is near the threshold: the fixed-point decoder disagrees"
+                         % job.line)
         if job.expect_pass is not None and mode != "RETX" and ok != job.expect_pass:
             raise Replan("descriptor %d decodes %s against its rate class"
                          % (job.line, "OK" if ok else "CRC_FAIL"))
@@ -690,6 +695,23 @@ class Planner:
     def expect_encode(self, job):
         job.entry.tb_bits = job.tb
         enccase.expect_encode(self.b, job.entry, job.end or "ok")
+
+
+def fixed_point_passes(desc, result, config):
+    """TB outcome of the decoder arithmetic on the same combined values, to keep every job
+    clear of the region where it and the floating-point decoder of the model disagree."""
+    seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
+    blocks = []
+    for r, (k, values) in enumerate(zip(seg.sizes, result.buffers)):
+        if not values.any():
+            return False
+        f1, f2 = tables.qpp_params(k)
+        decoded = tdec_fixed.decode(values[0], values[1], values[2], f1, f2, cap=config.iterations,
+                                    scale=config.ext_scale_eighths, early_stop=config.early_stop,
+                                    filler=seg.filler if r == 0 else 0,
+                                    multi_block=seg.num_cb > 1)
+        blocks.append(np.asarray(decoded.hard).reshape(-1)[:k])
+    return coding.crc_ok(coding.payload_of_blocks(blocks, seg), tables.crc_poly_a())
 
 
 def make_case(name, seed, encode=False):
