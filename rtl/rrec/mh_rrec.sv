@@ -58,6 +58,11 @@ module mh_rrec
   localparam int SETTLE_CYCLES = 3;
   localparam int SETTLE_W = 2;
 
+  // From the event to the kill there are four register stages, one more when the event waits
+  // behind another, and mh_ctl sends one kill per cycle, so up to N_JOB_SLOTS - 1 go first.
+  localparam int HELD_KILL_CYCLES = N_JOB_SLOTS + 8;
+  localparam int HELD_W = $clog2(HELD_KILL_CYCLES + 2);
+
   typedef enum logic [2:0] {
     SS_FREE,
     SS_ACC,
@@ -86,8 +91,14 @@ module mh_rrec
   logic [N_JOB_SLOTS-1:0] killed_r;
   logic [N_JOB_SLOTS-1:0] kill_now;
   logic [N_JOB_SLOTS-1:0] kill_in;
-  logic parity_err;
-  logic [SLOT_W-1:0] parity_err_job;
+  logic rmw_parity_err;
+  logic rmw_parity_event;
+  logic drain_parity_hit;
+  logic drain_parity_event;
+  logic [SLOT_W-1:0] rmw_parity_job;
+  logic [SLOT_W-1:0] drain_parity_job;
+  logic parity_wait_r;
+  logic [SLOT_W-1:0] parity_wait_slot_r;
 
   // code block setup
   cb_state_e cb_state_r;
@@ -131,6 +142,7 @@ module mh_rrec
   logic drain_active;
   logic drain_done;
   logic drain_parity_err;
+  logic drain_held;
   logic drain_rd_en;
   logic [BANK_ADDR_W-1:0] drain_rd_addr;
   half_loc_t drain_loc;
@@ -187,7 +199,8 @@ module mh_rrec
     kill_in = '0;
     if (i_kill_valid) kill_in[i_kill_slot] = 1'b1;
     kill_now = kill_in;
-    if (parity_err) kill_now[parity_err_job] = 1'b1;
+    if (rmw_parity_err) kill_now[rmw_parity_job] = 1'b1;
+    if (drain_parity_hit) kill_now[drain_parity_job] = 1'b1;
   end
 
   // a block on the drain output is held until the job's kill, even after its own parity error
@@ -387,13 +400,32 @@ module mh_rrec
 
   assign inject_mask = WORD_W'(inject_arm_r) << (rmw_req_r[0].plane * ENTRY_W + STAGE_W);
 
-  assign parity_err = init_done_r && (|rmw_parity_bad || drain_parity_err);
-  assign parity_err_job = (|rmw_parity_bad) ? ss_job_r[rmw_slot_r] : ss_job_r[drain_slot_r];
+  // parity events, at most one per job
+  assign rmw_parity_job = ss_job_r[rmw_slot_r];
+  assign drain_parity_job = ss_job_r[drain_slot_r];
+  assign rmw_parity_err = init_done_r && |rmw_parity_bad;
+  assign drain_parity_hit = init_done_r && drain_parity_err;
+  assign rmw_parity_event = rmw_parity_err && !killed_r[rmw_parity_job];
+  assign drain_parity_event = drain_parity_hit && !killed_r[drain_parity_job] &&
+      !(rmw_parity_event && rmw_parity_job == drain_parity_job);
+
+  // The port carries one event per cycle, so a drain error that meets an accumulator error of
+  // another job goes out in the next cycle. The held drain depends on the kill that follows it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_parity_err_valid <= 1'b0;
+      parity_wait_r <= 1'b0;
+    end else begin
+      o_parity_err_valid <= parity_wait_r || rmw_parity_event || drain_parity_event;
+      parity_wait_r <= rmw_parity_event && drain_parity_event;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) o_parity_err_valid <= 1'b0;
-    else o_parity_err_valid <= parity_err && !killed_r[parity_err_job];
-    o_parity_err_slot <= parity_err_job;
+    if (parity_wait_r) o_parity_err_slot <= parity_wait_slot_r;
+    else if (rmw_parity_event) o_parity_err_slot <= rmw_parity_job;
+    else o_parity_err_slot <= drain_parity_job;
+    parity_wait_slot_r <= drain_parity_job;
   end
 
   // memory ports
@@ -583,6 +615,7 @@ module mh_rrec
       .o_active    (drain_active),
       .o_done      (drain_done),
       .o_parity_err(drain_parity_err),
+      .o_held      (drain_held),
       .o_rd_en     (drain_rd_en),
       .o_rd_addr   (drain_rd_addr),
       .i_rd_data   (drain_rd_data),
@@ -630,6 +663,19 @@ module mh_rrec
   assign o_init_done = init_done_r;
 
 `ifndef SYNTHESIS
+  // cycles a drain has held its block after its own parity error
+  logic [HELD_W-1:0] held_cycles_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !drain_held || kill_in[ss_job_r[drain_slot_r]]) held_cycles_r <= '0;
+    else if (held_cycles_r <= HELD_W'(HELD_KILL_CYCLES)) held_cycles_r <= held_cycles_r + 1'b1;
+  end
+
+  a_held_drain_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_cycles_r <= HELD_W'(HELD_KILL_CYCLES));
+  a_parity_event_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parity_wait_r |-> !rmw_parity_event && !drain_parity_event);
   a_be_job_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_be_job_valid && !o_be_job_ready |=> i_be_job_valid && $stable(

@@ -16,6 +16,7 @@ module mh_rrec_drain
     output logic                      o_active,
     output logic                      o_done,
     output logic                      o_parity_err,
+    output logic                      o_held,
 
     // slot read port, data one cycle after the enable
     output logic                                             o_rd_en,
@@ -203,6 +204,7 @@ module mh_rrec_drain
   end
 
   assign o_active = active_r;
+  assign o_held = active_r && poisoned_r;
   assign o_done = active_r && out_valid_r && out_last_r && i_stg_ready && !restart;
   assign o_parity_err = rd_valid_r && active_r && (|parity_bad);
   assign o_stg_valid = out_valid_r;
