@@ -95,6 +95,14 @@ def idx_of_k(k):
     return 124 + (k - 2112) // 64
 
 
+def last_group_inject(k, rv, e, qm):
+    """Inject point (in groups of qm) whose first value lands in the last group of stream 0."""
+    for i, (stream, t) in enumerate(select(k, RV_TABLES[0][rv], e)):
+        if stream == 0 and t >= k and i % qm == 0 and i > 0:
+            return i // qm
+    raise ValueError("no value in the last group")
+
+
 def main():
     out = Path(sys.argv[1])
     jobs = []
@@ -148,6 +156,14 @@ def main():
                     jobs.append(Job(slot % 60 + 1, qm, rv, k, e_list=[e], stall=(rv + table) % 2,
                                     table=table))
                     slot += 1
+    # a drain parity error with the output ready throughout (stall 2): the beat already formed
+    # may be taken, then nothing leaves until the kill
+    jobs.append(Job(45, 2, 0, 1056, e_list=[3000], inject=5, stall=2))
+    # a parity error in the last row, which holds the last beat, so no beat of that row leaves
+    jobs.append(Job(46, 2, 0, 1056, e_list=[3000], inject=last_group_inject(1056, 0, 3000, 2)))
+    # the next job is killed in the cycle the drain of its predecessor finds the error
+    jobs.append(Job(47, 2, 0, 1056, e_list=[3000], inject=5))
+    jobs.append(Job(48, 2, 1, 1056, e_list=[3000], kill_at=-3))
     # R = 33 and R = 34 blocks of one job, back to back through both slots
     jobs.append(Job(11, 2, 2, 1056, k_minus=1024, c=3, c_minus=1, e_list=[3000, 3000, 3002],
                     table=2))

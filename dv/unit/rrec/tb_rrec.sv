@@ -8,6 +8,7 @@ module tb_rrec;
   localparam int RERUN_SLOT = 10;
   localparam int RERUN_BEAT = 50;
   localparam int LATE_KILL = 40;
+  localparam int KILL_QUEUE = 16;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -160,26 +161,105 @@ module tb_rrec;
     if (i_rst_n && late_count != 0 && stg_valid && !stg_ready) n_held_late++;
   end
 
+  // inject and stall marks of the job that last took each slot
+  int slot_inject[N_JOB_SLOTS];
+  int slot_stall[N_JOB_SLOTS];
+
   function automatic int job_inject_slot(input int slot);
-    for (int j = 0; j < n_jobs; j++) if (job_slot[j] == slot && job_inject[j] != 0) return job_inject[j];
-    return 0;
+    return slot_inject[slot];
+  endfunction
+
+  function automatic int job_stall_slot(input int slot);
+    return slot_inject[slot] != 0 ? slot_stall[slot] : 0;
   endfunction
 
   assign late_kill = late_count == 1;
 
+  // A kill of a job marked kill_at -3 goes out in the cycle the drain finds its parity error.
+  // Every other kill joins a queue that sends one per cycle, so kills that meet are delayed,
+  // never dropped.
+  logic other_kill;
+  logic [SLOT_W-1:0] other_kill_slot;
+  bit other_kill_done = 0;
+  int other_kill_job = -1;
+  logic [SLOT_W-1:0] kill_q[KILL_QUEUE];
+  int kill_q_head = 0;
+  int kill_q_count = 0;
+  int n_kills_delayed = 0;
+
+  assign other_kill = i_rst_n && u_dut.drain_parity_err && other_kill_job >= 0 && !other_kill_done;
+  assign other_kill_slot = SLOT_W'(other_kill_job >= 0 ? job_slot[other_kill_job] : 0);
+
   always_comb begin
-    kill_valid = kill_req || (parity_err_valid && job_inject_slot(int'(parity_err_slot)) == 1) ||
-        late_kill;
-    kill_slot = late_kill ? late_slot : (parity_err_valid ? parity_err_slot : kill_req_slot);
+    kill_valid = other_kill || kill_q_count != 0;
+    kill_slot  = other_kill ? other_kill_slot : kill_q[kill_q_head];
+  end
+
+  always @(posedge i_clk) begin
+    int head, count, pushed;
+    head = kill_q_head;
+    count = kill_q_count;
+    pushed = 0;
+    if (!other_kill && count != 0) begin
+      head = (head + 1) % KILL_QUEUE;
+      count--;
+    end
+    if (kill_req) begin
+      kill_q[(head+count)%KILL_QUEUE] <= kill_req_slot;
+      count++;
+      pushed++;
+    end
+    if (parity_err_valid && job_inject_slot(int'(parity_err_slot)) == 1) begin
+      kill_q[(head+count)%KILL_QUEUE] <= parity_err_slot;
+      count++;
+      pushed++;
+    end
+    if (late_kill) begin
+      kill_q[(head+count)%KILL_QUEUE] <= late_slot;
+      count++;
+      pushed++;
+    end
+    if (pushed > 1 || (pushed == 1 && count > 1)) n_kills_delayed++;
+    if (count > KILL_QUEUE) error("kill queue overflow");
+    kill_q_head  <= head;
+    kill_q_count <= count;
+    if (other_kill) begin
+      other_kill_done <= 1;
+      if (!busy[other_kill_slot]) error("job killed at the parity error was no longer in the unit");
+    end
   end
 
   // output ready with optional back-pressure; a block of a job armed part way through is taken
   // one cycle in four, so that a beat waits when the drain finds the error, and ready stays low
   // from that error until the late kill
   always @(posedge i_clk) ready_r <= stall_mode ? ($urandom_range(0, 2) != 0) : 1'b1;
-  assign stg_ready = (job_inject_slot(int'(stg_hdr.slot)) > 1 ? cycle % 4 == 0 : ready_r) &&
-      !u_dut.drain_parity_err && late_count == 0 &&
-      !(parity_err_valid && job_inject_slot(int'(parity_err_slot)) > 1);
+  assign stg_ready = job_stall_slot(int'(stg_hdr.slot)) == 2 ||
+      ((job_inject_slot(int'(stg_hdr.slot)) > 1 ? cycle % 4 == 0 : ready_r) &&
+       !u_dut.drain_parity_err && late_count == 0 &&
+       !(parity_err_valid && job_inject_slot(int'(parity_err_slot)) > 1));
+
+  // After the drain finds a parity error, at most the beat already formed is taken, and the last
+  // beat of that block never is.
+  int poison_slot = -1;
+  int poison_taken = 0;
+  int n_poison_ready_high = 0;
+  always @(posedge i_clk) begin
+    if (i_rst_n && stg_valid && stg_ready && job_inject_slot(int'(stg_hdr.slot)) > 1 && stg.last)
+      error($sformatf("slot %0d: last beat of a block with a parity error taken", stg_hdr.slot));
+    if (i_rst_n && u_dut.drain_parity_err) begin
+      poison_slot  <= int'(stg_hdr.slot);
+      poison_taken <= 0;
+      if (job_stall_slot(int'(stg_hdr.slot)) == 2) n_poison_ready_high++;
+    end else if (poison_slot >= 0) begin
+      if (kill_valid && int'(kill_slot) == poison_slot) begin
+        poison_slot <= -1;
+      end else if (stg_valid && stg_ready) begin
+        if (poison_taken >= 1 || int'(stg_hdr.slot) != poison_slot)
+          error($sformatf("slot %0d: beat taken after the parity error", stg_hdr.slot));
+        poison_taken <= poison_taken + 1;
+      end
+    end
+  end
 
   // a beat shown is held, with its data, until it is taken, the kill of its job or a rerun
   logic held_r = 1'b0;
@@ -374,6 +454,10 @@ module tb_rrec;
       killed_slot[job_slot[j]] = 1'b0;
       if (job_kill_at[j] == -1 && job_inject[j] == 0) expected_blocks += job_c[j];
       if (job_kill_at[j] == -2) killed_slot[job_slot[j]] = 1'b1;
+      if (job_kill_at[j] == -3) begin
+        killed_slot[job_slot[j]] = 1'b1;
+        other_kill_job = j;
+      end
       if (job_inject[j] != 0) begin
         // wait for the previous jobs to leave, so the flipped write belongs to this job
         while (busy != '0) @(posedge i_clk);
@@ -393,6 +477,10 @@ module tb_rrec;
         cur_table = job_table[j];
       end
       table_used[cur_table] = 1'b1;
+      // a slot is given to a new job only once the unit has let go of it
+      while (busy[job_slot[j]]) @(posedge i_clk);
+      slot_inject[job_slot[j]] = job_inject[j];
+      slot_stall[job_slot[j]] = job_stall[j];
       stall_mode = job_stall[j] != 0;
       be_job_valid <= 1'b1;
       be_job <= job;
@@ -427,9 +515,11 @@ module tb_rrec;
         @(posedge i_clk);
         while (!llr_ready) @(posedge i_clk);
         n += job_qm[j];
-        // arm the flip for a write part way through the block
+        // arm the flip for a write part way through the block, once the values already taken
+        // are written, so that it lands on the next value
         if (job_inject[j] > 1 && n == job_inject[j] * job_qm[j]) begin
           llr_valid <= 1'b0;
+          repeat (16) @(posedge i_clk);
           parity_inject <= 1'b1;
           @(posedge i_clk);
           parity_inject <= 1'b0;
@@ -449,7 +539,12 @@ module tb_rrec;
     repeat (100) @(posedge i_clk);
     while (busy != '0) @(posedge i_clk);
     if (pos != n_llr) error($sformatf("used %0d of %0d soft values", pos, n_llr));
-    if (n_parity != 2) error($sformatf("%0d parity errors reported, expected 2", n_parity));
+    n = 0;
+    for (int j = 0; j < n_jobs; j++) if (job_inject[j] != 0) n++;
+    if (n_parity != n) error($sformatf("%0d parity errors reported, expected %0d", n_parity, n));
+    if (n_poison_ready_high == 0) error("no parity error found by the drain with the output ready");
+    if (other_kill_job >= 0 && !other_kill_done)
+      error("no kill went out in the cycle of a drain parity error");
     if (!late_seen || n_held_late == 0)
       error("no staged beat was waiting when the drain found its parity error");
     if (!rerun_done) error("no rerun was requested");
@@ -466,8 +561,8 @@ module tb_rrec;
         job_total[j],
         job_stalls[j]
     );
-    $display("blocks %0d, beats %0d, staging stalls %0d, errors %0d, cycles %0d",
-             n_blocks_seen, n_beats, n_conflicts, n_errors, cycle);
+    $display("blocks %0d, beats %0d, staging stalls %0d, kills delayed %0d, errors %0d, cycles %0d",
+             n_blocks_seen, n_beats, n_conflicts, n_kills_delayed, n_errors, cycle);
     if (n_errors == 0 && n_blocks_seen == expected_blocks && expected_blocks > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
