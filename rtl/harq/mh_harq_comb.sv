@@ -473,6 +473,8 @@ module mh_harq_comb
   ) && $stable(
       o_dec_hdr
   ));
+  // Staged beats are taken without a header filter. This holds because a kill reaches mh_rrec
+  // and mh_harq in the same cycle, so a beat taken always belongs to the block in progress.
   a_header_constant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stg_fire && bk_r inside {BK_RUN, BK_DROP} |-> i_stg_hdr == hdr_r);
