@@ -329,6 +329,7 @@ module tb_regs;
 
   logic [31:0] value;
   logic [31:0] value2;
+  bit second_taken;
   logic [6:0] rv_model[4];
   logic [4:0] colperm_model[32];
   logic [30:0] seed_model[16];
@@ -467,6 +468,9 @@ module tb_regs;
     check("harq stride", 32'(harq_stride), 32'h7000);
     axil_write(16'h005C, 32'h1000_0200);
     check("harq size", harq_size, 32'h1000_0200);
+    // a write to another register leaves HARQ_STRIDE alone
+    expect_read(16'h0058, 32'h0000_7000);
+    check("harq stride after other writes", 32'(harq_stride), 32'h7000);
     axil_write(16'h00C8, 32'h0000_0400);
     check("toff sign", 32'(unsigned'(car_cfg[2].timing_offset)), 32'h0000_FC00);
     axil_write(16'h00AC, 32'hDEAD_BEEF);
@@ -480,6 +484,54 @@ module tb_regs;
     axil_write(16'h008C, 32'h1111_1111);
     axil_write(16'h008C, 32'h2222_2222, 4'b0100);
     expect_read(16'h008C, 32'h1122_1111);
+
+    // a strobe that leaves out the byte of a field keeps the field
+    axil_write(16'h0008, 32'h1);
+    axil_write(16'h0008, 32'h0, 4'b1110);
+    expect_read(16'h0008, 32'h1);
+    axil_write(16'h0008, 32'h0);
+    axil_write(16'h0070, 32'h0001_0A03);
+    axil_write(16'h0070, 32'h0000_0000, 4'b1001);
+    expect_read(16'h0070, 32'h0001_0A01);
+    axil_write(16'h0070, 32'h0000_0000, 4'b0010);
+    expect_read(16'h0070, 32'h0001_0001);
+    axil_write(16'h0070, 32'h0001_0606);
+    axil_write(16'h0078, 32'h0000_0100, 4'b1101);
+    expect_read(16'h0078, 32'h0000_0000);
+    axil_write(16'h0078, 32'h0000_0100);
+    axil_write(16'h0078, 32'h0000_0000, 4'b1101);
+    expect_read(16'h0078, 32'h0000_0100);
+    axil_write(16'h0078, 32'h0000_0000);
+
+    // a second read arrives while the first one's data is held by RREADY low
+    araddr  <= 16'h0000;
+    arvalid <= 1'b1;
+    do @(posedge i_clk); while (!arready);
+    araddr <= 16'h0058;
+    second_taken = 0;
+    do @(posedge i_clk); while (!rvalid);
+    repeat (4) begin
+      if (!second_taken && arready) begin
+        second_taken = 1;
+        arvalid <= 1'b0;
+      end
+      @(posedge i_clk);
+      check("first read held", {31'd0, rvalid}, 32'd1);
+      check("first read data held", rdata, 32'h4D48_4244);
+    end
+    rready <= 1'b1;
+    @(posedge i_clk);
+    while (!second_taken) begin
+      @(posedge i_clk);
+      if (arready) begin
+        second_taken = 1;
+        arvalid <= 1'b0;
+      end
+    end
+    while (!rvalid) @(posedge i_clk);
+    check("second read", rdata, 32'h0000_7000);
+    rready <= 1'b0;
+    @(posedge i_clk);
 
     // read-only registers ignore writes
     foreach (ro_regs[i]) begin
