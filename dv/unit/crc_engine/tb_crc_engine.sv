@@ -115,6 +115,14 @@ module tb_crc_engine;
     data = '0;
     repeat (4) @(posedge i_clk);
     i_rst_n <= 1'b1;
+    // the matrices for the reset start values take cycles to compute, so none is shown at once
+    repeat (2) begin
+      @(posedge i_clk);
+      if (mats_valid) begin
+        errors++;
+        $display("ERROR matrices valid in the first cycles after reset");
+      end
+    end
     fd = $fopen("crc_cases.txt", "r");
     if (fd == 0) begin
       $display("TEST FAILED: no crc_cases.txt");
