@@ -1,22 +1,44 @@
 #!/usr/bin/env python3
-"""Deliberate one-line RTL faults (test bugs), drawn with shuf and run on copies.
+"""Deliberate one-line RTL faults (test bugs), drawn with shuf or chosen, run on copies.
 
-draw: python3 scripts/mutants.py draw <unit> <count> <test> [--control]
-run:  python3 scripts/mutants.py run [id ...]
+draw:   python3 scripts/mutants.py draw <unit> <count> <test> [--control]
+choose: python3 scripts/mutants.py choose <file> <line> <old op> <new op> <test> <target> [--control] [--nth N]
+run:    python3 scripts/mutants.py run [-j N] [--single] [id ...]
+prune:  python3 scripts/mutants.py prune
+eqy:    python3 scripts/mutants.py eqy <id> <module>
+
+The run builds one copy of the design in which every row sits behind its own run-time
+select (a mutant schema): the row's smallest expression that parses the same way with and
+without the fault becomes ((mh_mutant_pkg::select == id) ? (faulty) : (original)), and each
+test binary is built once and run with +mutant=<id> for each of its rows. A row whose
+expression cannot be put behind a select with the same widths, or whose select does not
+build, gets a copy of its own with only its fault applied, as with --single.
 """
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants_equivalent.txt"
-FIELDS = ["id", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "kind", "origin", "file", "line", "old", "new", "test"]
+HEADER = [
+    "# deliberate test bugs, one line each: a row is applied to a copy of the design, never to the product",
+    "# origin: drawn (shuf with a fixed random source) or chosen:<error path or invariant>",
+    "# make mutants builds one copy per test in which each row sits behind its own run-time select",
+    "# (mh_mutant_pkg::select == id, set by +mutant=<id>); a row that cannot be put behind a select",
+    "# with the same meaning gets a copy of its own",
+]
+SEARCH_WINDOW = 200
+COPY_ITEMS = ["rtl", "dv", "sw", "Makefile"]
 
 # fixed operator list, tried in this order from a rotating start
 OPERATORS = [
@@ -36,6 +58,15 @@ OPERATORS = [
     ("!", ""),
 ]
 
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+# ---------------------------------------------------------------- table
 
 def file_list(listing):
     """Source files of a .f list, nested -f lists included, relative to the repository."""
@@ -51,6 +82,10 @@ def file_list(listing):
 
 def rtl_files(unit):
     return file_list(f"rtl/{unit}/{unit}.f")
+
+
+def code_of(line):
+    return line.split("//")[0]
 
 
 def candidates(unit):
@@ -71,7 +106,7 @@ def candidates(unit):
                 continue
             if "=" not in stripped and "if" not in stripped:
                 continue
-            if any(old in line.split("//")[0] for old, _ in OPERATORS):
+            if any(old in code_of(line) for old, _ in OPERATORS):
                 lines.append(f"{path}:{number}")
     return lines
 
@@ -80,20 +115,77 @@ def read_table():
     if not TABLE.exists():
         return []
     with open(TABLE) as handle:
-        return [row for row in csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t")]
+        rows = [row for row in csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t")]
+    for row in rows:
+        row.setdefault("origin", "drawn")
+        if not row.get("origin"):
+            row["origin"] = "drawn"
+    return rows
 
 
 def write_table(rows):
     with open(TABLE, "w") as handle:
-        handle.write("# deliberate test bugs: each row is applied to a copy of the design, never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        handle.write("\n".join(HEADER) + "\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n",
+                                extrasaction="ignore")
         writer.writeheader()
         writer.writerows(rows)
 
 
+def locate(lines, row):
+    """Index of the row's line in the file, following a moved line to the nearest copy of its
+    old text within SEARCH_WINDOW lines, or None when the line is gone."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and code_of(lines[number]).strip() == row["old"]:
+        return number
+    matches = [index for index, line in enumerate(lines)
+               if code_of(line).strip() == row["old"] and abs(index - number) <= SEARCH_WINDOW]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: (abs(index - number), index))
+
+
+def apply_row(lines, row):
+    """The file's lines with the row's fault applied, or None when its line is gone."""
+    number = locate([line.rstrip("\n") for line in lines], row)
+    if number is None:
+        return None
+    lines = list(lines)
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    return lines
+
+
+def next_id(rows):
+    return 1 + max([int(row["id"]) for row in rows] or [0])
+
+
+def mutate(code, start):
+    """The first operator of the list, from a rotating start, that applies to the line."""
+    for step in range(len(OPERATORS)):
+        old_op, new_op = OPERATORS[(start + step) % len(OPERATORS)]
+        if old_op not in code:
+            continue
+        if old_op == "!" and "!=" in code:
+            continue
+        return code.replace(old_op, new_op, 1)
+    return None
+
+
+def taken_lines(rows):
+    taken = set()
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.exists():
+            continue
+        number = locate(path.read_text().splitlines(), row)
+        if number is not None:
+            taken.add((row["file"], str(number + 1)))
+    return taken
+
+
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = taken_lines(rows)
     pool = [c for c in candidates(args.unit) if tuple(c.split(":")) not in taken]
     seed_source = subprocess.run(["bash", "-c", f"yes {args.seed} | head -c 65536"], capture_output=True).stdout
     seed_file = ROOT / "build" / "mutant_seed"
@@ -101,25 +193,55 @@ def draw(args):
     seed_file.write_bytes(seed_source)
     drawn = subprocess.run(["shuf", "-n", str(args.count), f"--random-source={seed_file}"],
                            input="\n".join(pool), capture_output=True, text=True, check=True).stdout.split()
-    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    first = next_id(rows)
     for index, entry in enumerate(drawn):
         path, number = entry.split(":")
-        line = (ROOT / path).read_text().splitlines()[int(number) - 1]
-        code = line.split("//")[0]
-        for step in range(len(OPERATORS)):
-            old_op, new_op = OPERATORS[(next_id + index + step) % len(OPERATORS)]
-            if old_op in code:
-                new_line = code.replace(old_op, new_op, 1)
-                if old_op == "!":
-                    if "!=" in code:
-                        continue
-                    new_line = code.replace("!", "", 1)
-                rows.append({"id": str(next_id + index), "kind": "control" if args.control else "datapath",
-                             "file": path, "line": number, "old": code.strip(), "new": new_line.strip(),
-                             "test": args.test})
-                break
+        code = code_of((ROOT / path).read_text().splitlines()[int(number) - 1])
+        new = mutate(code, first + index)
+        if new is None:
+            continue
+        rows.append({"id": str(first + index), "kind": "control" if args.control else "datapath",
+                     "origin": "drawn", "file": path, "line": number, "old": code.strip(),
+                     "new": new.strip(), "test": args.test})
     write_table(rows)
     print(f"{len(drawn)} rows drawn into {TABLE.relative_to(ROOT)}")
+
+
+def choose(args):
+    rows = read_table()
+    lines = (ROOT / args.file).read_text().splitlines()
+    code = code_of(lines[args.line - 1])
+    if (args.old_op, args.new_op) not in OPERATORS:
+        raise SystemExit(f"'{args.old_op}' -> '{args.new_op}' is not in the operator list")
+    if code.count(args.old_op) < args.nth:
+        raise SystemExit(f"{args.file}:{args.line} holds no '{args.old_op}' number {args.nth}")
+    if (args.file, str(args.line)) in taken_lines(rows):
+        raise SystemExit(f"{args.file}:{args.line} already has a row")
+    parts = code.split(args.old_op)
+    new = args.old_op.join(parts[:args.nth]) + args.new_op + args.old_op.join(parts[args.nth:])
+    row = {"id": str(next_id(rows)), "kind": "control" if args.control else "datapath",
+           "origin": f"chosen:{args.target}", "file": args.file, "line": str(args.line),
+           "old": code.strip(), "new": new.strip(), "test": args.test}
+    rows.append(row)
+    write_table(rows)
+    print(f"row {row['id']}: {row['old']}  ->  {row['new']}")
+
+
+def prune(args):
+    """Drop the rows whose line is gone, and follow moved lines to their new number."""
+    rows = read_table()
+    kept = []
+    for row in rows:
+        path = ROOT / row["file"]
+        number = locate(path.read_text().splitlines(), row) if path.exists() else None
+        if number is None:
+            print(f"row {row['id']} leaves: {row['file']}:{row['line']} {row['old']} is gone")
+            continue
+        if str(number + 1) != row["line"]:
+            print(f"row {row['id']}: line {row['line']} moved to {number + 1}")
+            row["line"] = str(number + 1)
+        kept.append(row)
+    write_table(kept)
 
 
 def equivalent_rows():
@@ -133,19 +255,622 @@ def equivalent_rows():
     return proofs
 
 
-def apply_row(lines, row):
-    """The file's lines with the row's fault applied, or None when its line is gone.
+# ---------------------------------------------------------------- expression parser for the schema
 
-    A line that moved since the draw is followed when its text is still unique."""
-    number = int(row["line"]) - 1
-    if number >= len(lines) or row["old"] not in lines[number]:
-        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
+TOKEN = re.compile(r"""
+    (?P<space>\s+)
+  | (?P<comment>//[^\n]*|/\*.*?\*/)
+  | (?P<string>"(?:[^"\\\n]|\\.)*")
+  | (?P<directive>`\w+)
+  | (?P<number>(?:\d[\d_]*)?\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ_?]+|'[01xXzZ](?![\w'])|\d[\d_]*(?:\.\d+)?)
+  | (?P<system>\$\w+)
+  | (?P<ident>[A-Za-z_]\w*)
+  | (?P<op><<<=|>>>=|===|!==|==\?|!=\?|<<<|>>>|<->|->|::|\+:|-:|\*\*|==|!=|<=|>=|&&|\|\||<<|>>|~&|~\||~\^|\^~
+            |\+\+|--|\+=|-=|\|=|&=|\^=|\*=|'\{|[-+*/%<>=!~&|^?:;,.()\[\]{}\#@'])
+""", re.VERBOSE | re.DOTALL)
+
+KEYWORDS = set("""
+always always_comb always_ff always_latch and assert assign assume automatic begin break case casex
+casez cover default disable do else end endcase endfunction endgenerate endmodule endpackage
+final for foreach forever function generate genvar if iff initial input int integer localparam
+logic module negedge or output package parameter posedge priority property repeat return
+typedef unique unique0 while wire
+""".split())
+
+BINARY = {
+    "->": 1, "<->": 1,
+    "||": 3, "&&": 4, "|": 5, "^": 6, "~^": 6, "^~": 6, "&": 7,
+    "==": 8, "!=": 8, "===": 8, "!==": 8, "==?": 8, "!=?": 8,
+    "<": 9, "<=": 9, ">": 9, ">=": 9, "inside": 9,
+    "<<": 10, ">>": 10, "<<<": 10, ">>>": 10,
+    "+": 11, "-": 11, "*": 12, "/": 12, "%": 12, "**": 13,
+}
+UNARY = {"!", "~", "&", "~&", "|", "~|", "^", "~^", "^~", "-", "+"}
+ONE_BIT = {"||", "&&", "==", "!=", "===", "!==", "==?", "!=?", "<", "<=", ">", ">=", "inside", "!",
+           "->", "<->"}
+OPEN = {"(": ")", "[": "]", "{": "}", "'{": "}"}
+CLOSE = {")", "]", "}"}
+
+
+def tokenize(text, base=0):
+    """(kind, text, start, end) of each token; comments and spaces dropped."""
+    tokens = []
+    position = 0
+    while position < len(text):
+        match = TOKEN.match(text, position)
+        if not match:
+            raise ValueError(f"no token at {text[position:position + 20]!r}")
+        kind = match.lastgroup
+        if kind not in ("space", "comment"):
+            tokens.append((kind, match.group(), base + match.start(), base + match.end()))
+        position = match.end()
+    return tokens
+
+
+class ParseError(Exception):
+    pass
+
+
+class Parser:
+    """Precedence parser over one expression; records (start, end, root) of every node."""
+
+    def __init__(self, tokens):
+        self.tokens = tokens
+        self.index = 0
+        self.nodes = {}
+
+    def peek(self, offset=0):
+        index = self.index + offset
+        return self.tokens[index][1] if index < len(self.tokens) else None
+
+    def kind(self, offset=0):
+        index = self.index + offset
+        return self.tokens[index][0] if index < len(self.tokens) else None
+
+    def take(self, expected=None):
+        if self.index >= len(self.tokens):
+            raise ParseError("end of expression")
+        token = self.tokens[self.index]
+        if expected is not None and token[1] != expected:
+            raise ParseError(f"expected {expected}, found {token[1]}")
+        self.index += 1
+        return token
+
+    def node(self, start, root):
+        end = self.tokens[self.index - 1][3]
+        span = (self.tokens[start][2], end)
+        self.nodes.setdefault(span, root)
+        return span
+
+    def parse(self):
+        self.expression(0)
+        if self.index != len(self.tokens):
+            raise ParseError(f"trailing {self.peek()}")
+        return self.nodes
+
+    def expression(self, limit):
+        start = self.index
+        self.unary()
+        while True:
+            op = self.peek()
+            if op == "?" and limit <= 2:
+                self.take()
+                self.expression(0)
+                self.take(":")
+                self.expression(2)
+                self.node(start, "?")
+                continue
+            power = BINARY.get(op) if self.kind() in ("op", "ident") else None
+            if power is None or power < limit or (op == "inside" and self.kind() != "ident"):
+                return
+            self.take()
+            if op == "inside":
+                self.set_list()
+            elif op in ("->", "<->", "**"):
+                self.expression(power)
+            else:
+                self.expression(power + 1)
+            self.node(start, op)
+
+    def set_list(self):
+        self.take("{")
+        while True:
+            if self.peek() == "[":
+                self.take()
+                self.expression(0)
+                self.take(":")
+                self.expression(0)
+                self.take("]")
+            else:
+                self.expression(0)
+            if self.peek() == ",":
+                self.take()
+                continue
+            self.take("}")
+            return
+
+    def unary(self):
+        start = self.index
+        if self.kind() == "op" and self.peek() in UNARY:
+            op = self.take()[1]
+            self.unary()
+            self.node(start, op)
+            return
+        self.primary()
+
+    def arguments(self):
+        self.take("(")
+        if self.peek() != ")":
+            while True:
+                self.expression(0)
+                if self.peek() != ",":
+                    break
+                self.take()
+        self.take(")")
+
+    def postfix(self, start):
+        while True:
+            if self.peek() == "[":
+                self.take()
+                self.expression(0)
+                if self.peek() in (":", "+:", "-:"):
+                    self.take()
+                    self.expression(0)
+                self.take("]")
+            elif self.peek() == "." and self.kind(1) == "ident":
+                self.take()
+                self.take()
+            elif self.peek() == "'" and self.peek(1) == "(":
+                self.take()
+                self.take("(")
+                self.expression(0)
+                self.take(")")
+            else:
+                break
+        self.node(start, "primary")
+
+    def primary(self):
+        start = self.index
+        kind, text = self.kind(), self.peek()
+        if text == "(":
+            self.take()
+            self.expression(0)
+            self.take(")")
+        elif text in ("{", "'{"):
+            self.take()
+            self.expression(0)
+            if self.peek() == "{":
+                self.take()
+                while True:
+                    self.expression(0)
+                    if self.peek() != ",":
+                        break
+                    self.take()
+                self.take("}")
+            while self.peek() == ",":
+                self.take()
+                self.expression(0)
+            self.take("}")
+        elif kind == "number":
+            self.take()
+        elif kind == "system":
+            self.take()
+            if self.peek() == "(":
+                self.arguments()
+        elif kind == "ident" and (text not in KEYWORDS or text in ("int", "logic")) and text != "inside":
+            self.take()
+            while self.peek() == "::" and self.kind(1) == "ident":
+                self.take()
+                self.take()
+            if self.peek() == "(":
+                self.arguments()
+        elif kind == "directive":
+            self.take()
+        else:
+            raise ParseError(f"unexpected {text}")
+        self.postfix(start)
+
+
+def statement_start(tokens, index):
+    """True when tokens[index] ends what may come right before a statement."""
+    if index < 0:
+        return True
+    text = tokens[index][1]
+    if text in (";", "begin", "end", "else", "default", "join", "fork"):
+        return True
+    if text == ")":
+        depth = 0
+        for back in range(index, -1, -1):
+            if tokens[back][1] == ")":
+                depth += 1
+            elif tokens[back][1] == "(":
+                depth -= 1
+                if depth == 0:
+                    return back > 0 and tokens[back - 1][1] in ("if", "for", "while", "@", "foreach", "repeat")
+        return False
+    if text == ":":
+        depth = 0
+        for back in range(index - 1, -1, -1):
+            token = tokens[back][1]
+            if token in CLOSE:
+                depth += 1
+            elif token in OPEN:
+                if depth == 0:
+                    return False
+                depth -= 1
+            elif depth == 0 and token == "?":
+                return False
+            elif depth == 0 and (token in (";", "begin", "end", "case", "casez", "casex") or token == ")"):
+                return True
+        return True
+    return False
+
+
+def nonblocking(tokens, index):
+    """True when the <= at tokens[index] is a nonblocking assignment, not a comparison."""
+    back = index - 1
+    while back >= 0:
+        text = tokens[back][1]
+        if text in ("]", "}"):
+            depth = 0
+            while back >= 0:
+                if tokens[back][1] in CLOSE:
+                    depth += 1
+                elif tokens[back][1] in OPEN:
+                    depth -= 1
+                    if depth == 0:
+                        break
+                back -= 1
+            back -= 1
+        elif tokens[back][0] == "ident" and text not in KEYWORDS or text in (".", "::"):
+            back -= 1
+        else:
+            break
+    return back < index - 1 and statement_start(tokens, back)
+
+
+STOP = {";", ",", "?", ":", "=", "+:", "-:", "#", "@", "+=", "-=", "|=", "&=", "^=", "*=", "++", "--",
+        "<<<=", ">>>="}
+
+
+def extent(tokens, index):
+    """Token range [first, last] of the whole expression holding tokens[index]."""
+    first = index
+    depth = 0
+    while first > 0:
+        kind, text = tokens[first - 1][:2]
+        if text in CLOSE:
+            depth += 1
+        elif text in OPEN:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0:
+            if text in STOP or kind == "directive" or (kind == "ident" and text in KEYWORDS):
+                break
+            if text == "<=" and nonblocking(tokens, first - 1):
+                break
+        first -= 1
+    last = index
+    depth = 0
+    while last + 1 < len(tokens):
+        kind, text = tokens[last + 1][:2]
+        if text in OPEN:
+            depth += 1
+        elif text in CLOSE:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and (text in STOP or kind == "directive" or (kind == "ident" and text in KEYWORDS)):
+            break
+        last += 1
+    return first, last
+
+
+def boolean_context(tokens, first, last):
+    """True when the expression tokens[first..last] is only tested for being non-zero."""
+    before = tokens[first - 1][1] if first > 0 else None
+    after = tokens[last + 1][1] if last + 1 < len(tokens) else None
+    if after == "?":
+        return True
+    if before == "(" and after == ")" and first > 1 and tokens[first - 2][1] in ("if", "while"):
+        return True
+    return False
+
+
+def schema_edit(text, row, row_line):
+    """(start, end, replacement, first line, last line) that puts the row behind its select,
+    or a reason why it cannot be done with the same meaning."""
+    lines = text.split("\n")
+    line_start = sum(len(line) + 1 for line in lines[:row_line])
+    line = lines[row_line]
+    column = line.find(row["old"])
+    if column < 0:
+        return "old text not on its line"
+    old, new = row["old"], row["new"]
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    change_start = line_start + column + prefix
+    change_end = line_start + column + len(old) - suffix
+    inserted = new[prefix:len(new) - suffix]
+    delta = len(inserted) - (change_end - change_start)
+    try:
+        tokens = tokenize(text)
+    except ValueError as error:
+        return f"file does not tokenize: {error}"
+    if change_end > change_start:
+        hit = [i for i, token in enumerate(tokens) if token[2] < change_end and token[3] > change_start]
+    else:
+        # an insertion extends the token that it follows
+        hit = [i for i, token in enumerate(tokens) if token[3] == change_start]
+    if not hit:
+        return "fault not on a token"
+    first, last = extent(tokens, hit[0])
+    if any(i < first or i > last for i in hit):
+        return "fault spans more than one expression"
+    span_start, span_end = tokens[first][2], tokens[last][3]
+    old_text = text[span_start:span_end]
+    new_text = old_text[:change_start - span_start] + inserted + old_text[change_end - span_start:]
+    try:
+        old_tokens = tokenize(old_text, span_start)
+        new_tokens = tokenize(new_text, span_start)
+        old_nodes = Parser(old_tokens).parse()
+        new_nodes = Parser(new_tokens).parse()
+    except (ValueError, ParseError) as error:
+        return f"expression not parsed: {error}"
+
+    def moved(position):
+        return position if position <= change_start else position + delta
+
+    common = sorted((end - start, start, end) for (start, end), root in old_nodes.items()
+                    if start <= change_start and end >= change_end
+                    and new_nodes.get((start, moved(end))) is not None)
+    if not common:
+        return "no expression that parses the same way with the fault"
+    width_safe = row["old"].replace("!", "", 1) != row["new"] or "!=" in row["old"]
+    choice = None
+    for _, start, end in common:
+        if width_safe or (old_nodes[(start, end)] in ONE_BIT and new_nodes[(start, moved(end))] in ONE_BIT):
+            choice = (start, end)
+            break
+    if choice is None:
+        whole = (span_start, span_end)
+        if whole in old_nodes and boolean_context(tokens, first, last):
+            choice = whole
+        else:
+            return "removed ! changes the width of every enclosing expression"
+    start, end = choice
+
+    def flat(fragment, base):
+        pieces = []
+        previous_end = None
+        for _, token_text, token_start, token_end in tokenize(fragment, base):
+            if previous_end is not None and token_start > previous_end:
+                pieces.append(" ")
+            pieces.append(token_text)
+            previous_end = token_end
+        return "".join(pieces)
+
+    faulty = flat(new_text[start - span_start:moved(end) - span_start], start)
+    original = text[start:end]
+    replacement = f"((mh_mutant_pkg::select == 32'd{row['id']}) ? ({faulty}) : ({original}))"
+    first_line = text.count("\n", 0, start)
+    last_line = text.count("\n", 0, end)
+    return (start, end, replacement, first_line, last_line)
+
+
+MUTANT_PKG = """package mh_mutant_pkg;
+  function automatic int unsigned read_select();
+    int unsigned value;
+    if (!$value$plusargs("mutant=%d", value)) value = 0;
+    return value;
+  endfunction
+  int unsigned select = read_select();
+endpackage
+"""
+
+
+# ---------------------------------------------------------------- run
+
+def copy_tree(work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("__pycache__"))
+        elif source.exists():
+            shutil.copy(source, work / item)
+
+
+def write_atomic(path, text):
+    temporary = path.with_name(path.name + ".tmp")
+    temporary.write_text(text)
+    os.replace(temporary, path)
+
+
+def run_limited(command, cwd, limit):
+    """(return code, output) of a command in its own process group, None as code on time-out."""
+    process = subprocess.Popen(["nice", "-n", "10"] + command, cwd=cwd, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=limit)
+        return process.returncode, output
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, 9)
+        output, _ = process.communicate()
+        return None, output
+
+
+def test_command(test, plusargs, build):
+    kind, _, name = test.partition("/")
+    # the simulator is built already, so the run must never rebuild it
+    command = ["make", "-s", kind, f"T={name}", f"BUILD={build}"]
+    command.append("VERILATOR=true" if kind == "unit" else "VERILATOR=false")
+    if plusargs:
+        command.append(f"PLUSARGS={plusargs}")
+    return command
+
+
+def sim_started(test, build):
+    """True when the test's simulator ran, so that a failure is the test's own verdict."""
+    kind, _, name = test.partition("/")
+    folder = build / kind / name
+    return any((folder / log).exists() for log in ("sim.log", "ref.log"))
+
+
+def verdict_of(test, work, build, plusargs, limit):
+    """killed, SURVIVED, timed out or error for one run of a built test."""
+    code, output = run_limited(test_command(test, plusargs, build), work, limit)
+    if code is None:
+        return "timed out", f"no verdict after {limit:.0f} s"
+    if not sim_started(test, build):
+        return "error", output[-3000:]
+    if code == 0:
+        return "SURVIVED", ""
+    return "killed", kill_reason(test, build, output)
+
+
+def kill_reason(test, build, output):
+    """The first failure line of a killed run, shown beside its verdict."""
+    kind, _, name = test.partition("/")
+    folder = build / kind / name
+    text = "".join((folder / log).read_text(errors="replace") for log in ("ref.log", "sim.log")
+                   if (folder / log).exists()) + output
+    for line in text.splitlines():
+        if re.search(r"TEST FAILED|FAIL:|%Error|Assertion|watchdog|failed|differ", line):
+            return "      " + line.strip()[:160]
+    return "      " + (text.strip().splitlines() or ["no failure line"])[-1][:160]
+
+
+def build_test(work, test, build):
+    """Build the simulator of one test in a copy: (build log tail or None when built, passed).
+
+    A unit test's make target builds and runs it, so its run here is the run without any fault."""
+    kind, _, name = test.partition("/")
+    if kind == "unit":
+        code, output = run_limited(["make", "-s", "unit", f"T={name}", f"BUILD={build}"], work, 7200)
+        binary = build / "unit" / name / "obj" / f"Vtb_{name}"
+    else:
+        variant = "reduced" if "build=reduced" in top_line(name) else "default"
+        code, output = run_limited(["make", "-s", f"top_build_{variant}", f"BUILD={build}"], work, 7200)
+        binary = build / "top" / ("obj_reduced" if variant == "reduced" else "obj") / "Vtb_mh_bdm"
+    if binary.exists():
+        return None, kind == "unit" and code == 0
+    logs = list(build.glob(f"{kind}/**/build*.log"))
+    return "\n".join(path.read_text(errors="replace") for path in logs) + output, False
+
+
+def top_line(name):
+    listing = ROOT / "dv" / "top" / "tests.txt"
+    for line in listing.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words and words[0] == name:
+            return line
+    return ""
+
+
+def prepare_run_folder(build, shared, test):
+    """A fresh build folder for one run whose simulator is the shared, already built one."""
+    kind, _, name = test.partition("/")
+    if build.exists():
+        shutil.rmtree(build)
+    if kind == "unit":
+        (build / "unit" / name).mkdir(parents=True)
+        (build / "unit" / name / "obj").symlink_to(shared / "unit" / name / "obj")
+    else:
+        (build / "top").mkdir(parents=True)
+        for obj in ("obj", "obj_reduced"):
+            if (shared / "top" / obj).exists():
+                (build / "top" / obj).symlink_to(shared / "top" / obj)
+
+
+class Schema:
+    """One copy of the design with every row it can hold behind its own select."""
+
+    def __init__(self, rows, work):
+        self.work = work
+        self.rows = {row["id"]: row for row in rows}
+        self.edits = {}
+        self.reasons = {}
+        for row in rows:
+            source = (ROOT / row["file"]).read_text()
+            number = locate(source.split("\n"), row)
+            if number is None:
+                self.reasons[row["id"]] = "line gone"
+                continue
+            edit = schema_edit(source, row, number)
+            if isinstance(edit, str):
+                self.reasons[row["id"]] = edit
+            else:
+                self.edits[row["id"]] = edit
+        by_file = {}
+        for row_id, edit in self.edits.items():
+            by_file.setdefault(self.rows[row_id]["file"], []).append((edit[0], edit[1], row_id))
+        for spans in by_file.values():
+            spans.sort()
+            for (start_a, end_a, id_a), (start_b, end_b, id_b) in zip(spans, spans[1:]):
+                if start_b < end_a and id_b in self.edits:
+                    del self.edits[id_b]
+                    self.reasons[id_b] = f"its expression overlaps row {id_a}"
+
+    def write(self):
+        by_file = {}
+        for row_id, edit in self.edits.items():
+            by_file.setdefault(self.rows[row_id]["file"], []).append(edit)
+        for row in self.rows.values():
+            by_file.setdefault(row["file"], [])
+        for path, edits in by_file.items():
+            text = (ROOT / path).read_text()
+            for start, end, replacement, _, _ in sorted(edits, reverse=True):
+                text = text[:start] + replacement + text[end:]
+            write_atomic(self.work / path, text)
+
+    def create(self):
+        copy_tree(self.work)
+        (self.work / "rtl" / "common" / "mh_mutant_pkg.sv").write_text(MUTANT_PKG)
+        listing = self.work / "rtl" / "mh.f"
+        listing.write_text("rtl/common/mh_mutant_pkg.sv\n" + listing.read_text())
+        self.write()
+
+    def blame(self, log):
+        """Rows whose select sits on a line named by an error of the build log."""
+        hits = set()
+        for path, number in re.findall(r"%Error[^:]*: ([\w/.]+\.sv):(\d+)", log):
+            number = int(number) - 1
+            for row_id, edit in self.edits.items():
+                if self.rows[row_id]["file"] in path and edit[3] <= number <= edit[4]:
+                    hits.add(row_id)
+        return hits
+
+    def demote(self, row_ids, reason):
+        for row_id in row_ids:
+            if row_id in self.edits:
+                del self.edits[row_id]
+                self.reasons[row_id] = reason
+        self.write()
+
+
+def lint_schema(schema):
+    """Elaborate the whole schema copy and take out rows whose select does not elaborate."""
+    for _ in range(6):
+        result = subprocess.run(["nice", "-n", "10", "verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                                 "-Wno-style", "-f", "rtl/mh.f", "--top-module", "mh_bdm"],
+                                cwd=schema.work, capture_output=True, text=True)
+        if "%Error" not in result.stderr:
             return None
-        number = matches[0]
-    lines = list(lines)
-    lines[number] = lines[number].replace(row["old"], row["new"], 1)
-    return lines
+        blamed = schema.blame(result.stderr)
+        if not blamed:
+            return result.stderr[-3000:]
+        say(f"select of rows {' '.join(sorted(blamed, key=int))} does not elaborate; "
+            "those rows get their own copies")
+        schema.demote(blamed, "its select does not elaborate")
+    return "elaboration still fails"
 
 
 def run(args):
@@ -154,54 +879,168 @@ def run(args):
     proofs = equivalent_rows()
     for row in selected:
         if row["id"] in proofs:
-            print(f"{row['id']:>3} equivalent      {row['file']}:{row['line']}  proved on {proofs[row['id']]} "
-                  f"by: python3 scripts/mutants.py eqy {row['id']} {proofs[row['id']]}", flush=True)
+            say(f"{row['id']:>3} equivalent      {row['file']}:{row['line']}  proved on {proofs[row['id']]} "
+                f"by: python3 scripts/mutants.py eqy {row['id']} {proofs[row['id']]}")
     selected = [row for row in selected if row["id"] not in proofs]
-    counts = {"killed": 0, "SURVIVED": 0, "does not build": 0, "stale": 0}
+    started = time.time()
+    counts = {}
+    verdicts = {}
+
+    def record(row, verdict, how, detail=""):
+        verdicts[row["id"]] = verdict
+        counts[verdict] = counts.get(verdict, 0) + 1
+        say(f"{row['id']:>3} {verdict:15s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}  "
+            f"[{row['test']}, {how}]")
+        if detail:
+            say(detail)
+
+    single_rows = list(selected)
+    if not args.single:
+        single_rows = run_schema(selected, args, record)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j // 2)) as pool:
+        list(pool.map(lambda row: run_single(row, record), single_rows))
+
+    equivalent = len([row for row in rows if row["id"] in proofs and (not args.ids or row["id"] in args.ids)])
+    minutes = (time.time() - started) / 60
+    print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('SURVIVED', 0)} survived, "
+          f"{counts.get('timed out', 0)} timed out, {counts.get('does not build', 0)} not built, "
+          f"{counts.get('stale', 0)} stale, {counts.get('error', 0)} errors, {equivalent} proved equivalent "
+          f"({minutes:.1f} minutes)")
+    bad = [v for v in verdicts.values() if v != "killed"]
+    return 1 if bad else 0
+
+
+def run_schema(rows, args, record):
+    """Run every row that the schema holds; return the rows that need a copy of their own."""
+    work = ROOT / "build" / "mutants" / "schema"
+    schema = Schema(rows, work)
+    schema.create()
+    failure = lint_schema(schema)
+    if failure is not None:
+        say("the schema copy does not elaborate, every row gets its own copy:\n" + failure)
+        return rows
+    shared = work / "build"
+    tests = sorted({schema.rows[row_id]["test"] for row_id in schema.edits})
+    built = {}
+    baseline = {}
+
+    def build_one(test):
+        for _ in range(4):
+            begin = time.time()
+            log, passed = build_test(work, test, shared)
+            if log is None:
+                return test, True, (time.time() - begin) if passed else None
+            blamed = schema.blame(log) & set(schema.edits)
+            if not blamed:
+                say(f"schema build of {test} failed:\n{log[-2000:]}")
+                return test, False, None
+            say(f"select of rows {' '.join(sorted(blamed, key=int))} does not build for {test}; "
+                "those rows get their own copies")
+            schema.demote(blamed, "its select does not build")
+        return test, False, None
+
+    # each top-level simulator once, and every unit test (whose build also runs it without a fault)
+    top_tests = [test for test in tests if test.startswith("top/")]
+    variants = {}
+    for test in top_tests:
+        variants.setdefault(top_variant(test), test)
+    units = [test for test in tests if test.startswith("unit/")]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.j // 2)) as pool:
+        for test, ok, seconds in pool.map(build_one, list(variants.values()) + units):
+            if test in units:
+                built[test] = ok
+                baseline[test] = seconds
+                if ok and seconds is None:
+                    say(f"schema copy without a fault fails {test}")
+            else:
+                for other in top_tests:
+                    if top_variant(other) == top_variant(test):
+                        built[other] = ok
+
+    # a demotion after a simulator was built changes only the demoted row's line
+    for binary in shared.glob("**/obj*/V*"):
+        if binary.is_file() and os.access(binary, os.X_OK):
+            binary.touch()
+
+    # the copy without any fault must pass every top-level test it runs
+    def base_one(test):
+        folder = work / "runs" / ("base_" + test.replace("/", "_"))
+        prepare_run_folder(folder, shared, test)
+        begin = time.time()
+        verdict, detail = verdict_of(test, work, folder, "+mutant=0", 7200)
+        if verdict != "SURVIVED":
+            say(f"schema copy without a fault fails {test} ({verdict}):\n{detail}")
+            return test, None
+        shutil.rmtree(folder, ignore_errors=True)
+        return test, time.time() - begin
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        for verdict in pool.map(run_one, selected):
-            counts[verdict] += 1
-    print(f"mutants: {counts['killed']} killed, {counts['SURVIVED']} survived, "
-          f"{counts['does not build']} not built, {counts['stale']} stale, "
-          f"{len([row for row in rows if row['id'] in proofs])} proved equivalent")
-    return 1 if counts["SURVIVED"] or counts["does not build"] or counts["stale"] else 0
+        baseline.update(pool.map(base_one, [test for test in top_tests if built.get(test)]))
+
+    schema_rows = [row for row in rows if row["id"] in schema.edits and baseline.get(row["test"]) is not None]
+    single = [row for row in rows if row not in schema_rows]
+    for row in single:
+        reason = schema.reasons.get(row["id"]) or (
+            "its test does not build in the schema copy" if not built.get(row["test"])
+            else "its test fails in the schema copy without a fault")
+        say(f"{row['id']:>3} own copy: {reason}")
+
+    def run_one(row):
+        folder = work / "runs" / row["id"]
+        prepare_run_folder(folder, shared, row["test"])
+        limit = 600 + 10 * baseline[row["test"]]
+        verdict, detail = verdict_of(row["test"], work, folder, f"+mutant={row['id']}", limit)
+        record(row, verdict, "select", detail)
+        if verdict == "killed":
+            shutil.rmtree(folder, ignore_errors=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        list(pool.map(run_one, schema_rows))
+    return single
 
 
-def run_one(row):
+def top_variant(test):
+    return "reduced" if "build=reduced" in top_line(test.partition("/")[2]) else "default"
+
+
+def run_single(row, record):
     work = ROOT / "build" / "mutants" / row["id"]
-    if work.exists():
-        shutil.rmtree(work)
-    work.mkdir(parents=True)
-    for item in ["rtl", "dv", "sw", "Makefile"]:
-        source = ROOT / item
-        if source.is_dir():
-            shutil.copytree(source, work / item)
-        elif source.exists():
-            shutil.copy(source, work / item)
+    copy_tree(work)
     target = work / row["file"]
     lines = apply_row(target.read_text().splitlines(keepends=True), row)
     if lines is None:
-        print(f"{row['id']}: line gone since the draw, row stale", flush=True)
-        return "stale"
+        record(row, "stale", "own copy", "line gone since the draw")
+        return
     target.write_text("".join(lines))
-    test = row["test"]
-    kind, _, name = test.partition("/")
-    command = ["make", "-s", kind, f"T={name}"]
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
-    binary = list((work / "build" / kind / name / "obj").glob("V*"))
-    if not binary:
-        verdict = "does not build"
-    elif result.returncode != 0:
-        verdict = "killed"
-    else:
-        verdict = "SURVIVED"
-    print(f"{row['id']:>3} {verdict:15s} {row['file']}:{row['line']}  {row['old']}  ->  {row['new']}  [{test}]",
-          flush=True)
-    if verdict == "does not build":
-        print(result.stdout[-2000:], result.stderr[-2000:])
+    build = work / "build"
+    kind, _, name = row["test"].partition("/")
+    if kind == "unit":
+        # the unit target builds and runs the test in one step
+        code, output = run_limited(["make", "-s", "unit", f"T={name}", f"BUILD={build}"], work, 7200)
+        if not (build / "unit" / name / "obj" / f"Vtb_{name}").exists():
+            record(row, "does not build", "own copy", output[-2000:])
+        elif code is None:
+            record(row, "timed out", "own copy")
+        elif code == 0:
+            record(row, "SURVIVED", "own copy")
+        elif sim_started(row["test"], build):
+            record(row, "killed", "own copy", kill_reason(row["test"], build, output))
+        else:
+            record(row, "error", "own copy", output[-2000:])
+        shutil.rmtree(work, ignore_errors=True)
+        return
+    log, _ = build_test(work, row["test"], build)
+    if log is not None:
+        record(row, "does not build", "own copy", log[-2000:])
+        return
+    folder = work / "run"
+    prepare_run_folder(folder, build, row["test"])
+    verdict, detail = verdict_of(row["test"], work, folder, "", 7200)
+    record(row, verdict, "own copy", detail)
     shutil.rmtree(work, ignore_errors=True)
-    return verdict
 
+
+# ---------------------------------------------------------------- equivalence
 
 def eqy(args):
     """Prove a surviving row equivalent to the design with eqy, on the module that holds it."""
@@ -242,9 +1081,20 @@ def main():
     d.add_argument("test")
     d.add_argument("--control", action="store_true")
     d.add_argument("--seed", default="mohair")
+    c = sub.add_parser("choose")
+    c.add_argument("file")
+    c.add_argument("line", type=int)
+    c.add_argument("old_op")
+    c.add_argument("new_op")
+    c.add_argument("test")
+    c.add_argument("target")
+    c.add_argument("--control", action="store_true")
+    c.add_argument("--nth", type=int, default=1, help="which occurrence of the operator")
+    sub.add_parser("prune")
     r = sub.add_parser("run")
     r.add_argument("ids", nargs="*")
     r.add_argument("-j", type=int, default=2)
+    r.add_argument("--single", action="store_true", help="one copy and one build per row")
     q = sub.add_parser("eqy")
     q.add_argument("id")
     q.add_argument("top")
@@ -253,6 +1103,12 @@ def main():
         return eqy(args)
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "choose":
+        choose(args)
+        return 0
+    if args.command == "prune":
+        prune(args)
         return 0
     return run(args)
 
