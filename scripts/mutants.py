@@ -20,6 +20,7 @@ import csv
 import os
 import pathlib
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -760,10 +761,16 @@ def build_test(work, test, build):
         variant = "reduced" if "build=reduced" in top_line(name) else "default"
         code, output = run_limited(["make", "-s", f"top_build_{variant}", f"BUILD={build}"], work, 7200)
         binary = build / "top" / ("obj_reduced" if variant == "reduced" else "obj") / "Vtb_mh_bdm"
-    if binary.exists():
+    logs = "\n".join(path.read_text(errors="replace") for path in build.glob(f"{kind}/**/build*.log"))
+    if binary.exists() and not elaboration_error(logs):
         return None, kind == "unit" and code == 0
-    logs = list(build.glob(f"{kind}/**/build*.log"))
-    return "\n".join(path.read_text(errors="replace") for path in logs) + output, False
+    return logs + output, False
+
+
+def elaboration_error(log):
+    """The design's own $error or $fatal during elaboration, which Verilator reports as a
+    warning under -Wno-fatal and slang as an error: the copy does not build."""
+    return re.search(r"%Warning-USER(ERROR|FATAL)", log) is not None
 
 
 def top_line(name):
@@ -902,10 +909,12 @@ def run(args):
 
     equivalent = len([row for row in rows if row["id"] in proofs and (not args.ids or row["id"] in args.ids)])
     minutes = (time.time() - started) / 60
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu_minutes = (usage.ru_utime + usage.ru_stime) / 60
     print(f"mutants: {counts.get('killed', 0)} killed, {counts.get('SURVIVED', 0)} survived, "
           f"{counts.get('timed out', 0)} timed out, {counts.get('does not build', 0)} not built, "
           f"{counts.get('stale', 0)} stale, {counts.get('error', 0)} errors, {equivalent} proved equivalent "
-          f"({minutes:.1f} minutes)")
+          f"({minutes:.1f} minutes, {cpu_minutes:.1f} processor minutes)")
     bad = [v for v in verdicts.values() if v != "killed"]
     return 1 if bad else 0
 
@@ -1017,7 +1026,9 @@ def run_single(row, record):
     if kind == "unit":
         # the unit target builds and runs the test in one step
         code, output = run_limited(["make", "-s", "unit", f"T={name}", f"BUILD={build}"], work, 7200)
-        if not (build / "unit" / name / "obj" / f"Vtb_{name}").exists():
+        log = build / "unit" / name / "build.log"
+        if not (build / "unit" / name / "obj" / f"Vtb_{name}").exists() or \
+                (log.exists() and elaboration_error(log.read_text(errors="replace"))):
             record(row, "does not build", "own copy", output[-2000:])
         elif code is None:
             record(row, "timed out", "own copy")
@@ -1066,7 +1077,8 @@ def eqy(args):
         f"read_slang {' '.join(gate)} --top {args.top} -D SYNTHESIS\n"
         f"prep -top {args.top}\n\n"
         "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n")
-    result = subprocess.run(["eqy", "-f", str(config)], cwd=work, capture_output=True, text=True)
+    jobs = str(min(4, os.cpu_count() or 1))
+    result = subprocess.run(["eqy", "-j", jobs, "-f", str(config)], cwd=work, capture_output=True, text=True)
     proved = "Successfully proved designs equivalent" in result.stdout
     print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved'} on {args.top}")
     return 0 if proved else 1

@@ -139,6 +139,21 @@ module tb_chest;
     $fclose(fd);
   endtask
 
+  // payload while the valid is low: a first bin of another subframe with random data, which
+  // the store must ignore
+  function automatic bin_t idle_payload(input bin_t held);
+    bin_t junk;
+    junk = held;
+    junk.subframe = held.subframe + SF_W'($urandom_range(1, 7));
+    junk.symbol = SYM_W'($urandom_range(0, 13));
+    junk.bad = 1'($urandom_range(0, 1));
+    junk.first = 1'b1;
+    junk.last = 1'($urandom_range(0, 1));
+    junk.re = RE_W'($urandom());
+    junk.im = RE_W'($urandom());
+    return junk;
+  endfunction
+
   // one bin per cycle with a gap between symbols
   task automatic feed_bins(input string name);
     int count;
@@ -151,6 +166,7 @@ module tb_chest;
       gap = $urandom_range(0, 20);
       if (bin_list[i].last && gap > 10) begin
         bin_valid <= 1'b0;
+        bin <= idle_payload(bin_list[i]);
         repeat (gap - 10) @(posedge clk);
       end
     end

@@ -80,11 +80,15 @@ def main(out_dir, enable_256=True):
             else:
                 s = 10 ** (rng.choice(SINR_DB) / 10)
                 mu = int(np.clip(round(s / (1 + s) * 65536), 1, 65535))
+            # zero SINR on samples that are not zero: every LLR is zero
+            zero_sinr = job == 1 and symbol == 7
+            if zero_sinr:
+                mu = 0
             m = mu / 65536
             for k in range(ELEMENTS):
                 x = pts[rng.integers(0, 2**qm)]
                 noise = (rng.standard_normal() + 1j * rng.standard_normal()) * np.sqrt(m * (1 - m) / 2)
-                y = m * x + noise
+                y = x if zero_sinr else m * x + noise
                 re = int(np.clip(round(y.real * 4096), -32768, 32767))
                 im = int(np.clip(round(y.imag * 4096), -32768, 32767))
                 llr = max_log((re + 1j * im) / 4096, mu, qm)

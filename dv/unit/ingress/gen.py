@@ -171,6 +171,27 @@ def main():
     user[0, tb_times] = [sb.tuser(i) for i in range(sb.length)]
     enable[0, t + 5:] = 0
 
+    # phase C, carrier 1 once more: its first window starts on the first sample after the
+    # enable (-TOFF samples before the marker), which is not before the enable, so it is kept
+    # after the carrier 0 stream, so that it adds no ring load to phase B
+    sc1 = Stream(rng, 200 + 2 * 2400, {200: 400})
+    tc1 = t + 2000
+    tc1_times = np.empty(sc1.length, dtype=np.int64)
+    gaps = rng.geometric(0.2, sc1.length)
+    t2 = tc1 + 20
+    for i in range(sc1.length):
+        t2 += int(gaps[i])
+        tc1_times[i] = t2
+    grow = t2 + 30000 - enable.shape[1]
+    if grow > 0:
+        ready = np.pad(ready, (0, grow), constant_values=1)
+        enable, valid, data, user = (np.pad(a, ((0, 0), (0, grow))) for a in (enable, valid, data, user))
+    length = max(length, t2 + 30000)
+    enable[1, tc1:t2 + 5] = 1
+    valid[1, tc1_times] = 1
+    data[1, tc1_times] = ((sc1.x.imag.astype(np.int64) & 0xFFFF) << 16) | (sc1.x.real.astype(np.int64) & 0xFFFF)
+    user[1, tc1_times] = [sc1.tuser(i) for i in range(sc1.length)]
+
     # reset while the last symbols of phase A are streaming, then a sample on
     # carrier 2 in the first cycle after reset
     last_done = 0
@@ -242,6 +263,7 @@ def main():
         return "good"
     add(sb, 0, cfgs[0], b_status, tb_times)
     add(sb1, 1, cfgs[1], lambda n, s: "good", tb1_times)
+    add(sc1, 1, cfgs[1], lambda n, s: "good", tc1_times)
 
     events = {
         "sf_bad": [[2, 100], [3, 500], [3, 501], [0, 900]],
@@ -250,7 +272,7 @@ def main():
         "underrun_exact": {"0": 0, "1": 0, "2": 0, "3": 2},
         "subframes": {
             "0": [5, 6, 900, 901],
-            "1": [1022, 1023, 7, 300],
+            "1": [1022, 1023, 7, 300, 400],
             "2": [100, 102],
             "3": [500, 501, 502],
         },
