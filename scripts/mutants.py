@@ -915,8 +915,27 @@ def run(args):
           f"{counts.get('timed out', 0)} timed out, {counts.get('does not build', 0)} not built, "
           f"{counts.get('stale', 0)} stale, {counts.get('error', 0)} errors, {equivalent} proved equivalent "
           f"({minutes:.1f} minutes, {cpu_minutes:.1f} processor minutes)")
-    bad = [v for v in verdicts.values() if v != "killed"]
+    # a surviving row listed as mutant/<id> in the known failures is reported, not failed
+    known = known_survivors()
+    listed = [row_id for row_id, verdict in verdicts.items() if verdict == "SURVIVED" and row_id in known]
+    for row_id in sorted(listed, key=int):
+        print(f"known survivor: row {row_id}: {known[row_id]}")
+    bad = [row_id for row_id, verdict in verdicts.items() if verdict != "killed" and row_id not in listed]
+    for row_id in sorted(bad, key=int):
+        print(f"unexpected: row {row_id} {verdicts[row_id]}")
     return 1 if bad else 0
+
+
+def known_survivors():
+    """Rows listed as mutant/<id> in dv/known_failures.txt: id -> reason."""
+    listing = ROOT / "dv" / "known_failures.txt"
+    known = {}
+    if listing.exists():
+        for line in listing.read_text().splitlines():
+            name, _, reason = line.strip().partition(" ")
+            if name.startswith("mutant/"):
+                known[name.split("/", 1)[1]] = reason.strip()
+    return known
 
 
 def run_schema(rows, args, record):
@@ -1076,6 +1095,7 @@ def eqy(args):
         "[gate]\n"
         f"read_slang {' '.join(gate)} --top {args.top} -D SYNTHESIS\n"
         f"prep -top {args.top}\n\n"
+        "[strategy sat]\nuse sat\ndepth 5\n\n"
         "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n")
     jobs = str(min(4, os.cpu_count() or 1))
     result = subprocess.run(["eqy", "-j", jobs, "-f", str(config)], cwd=work, capture_output=True, text=True)
