@@ -319,6 +319,11 @@ class Parser:
         self.tokens = tokens
         self.index = 0
         self.nodes = {}
+        self.constants = []
+
+    def constant(self, start):
+        """Mark the tokens from start to the last one taken as a constant expression."""
+        self.constants.append((self.tokens[start][2], self.tokens[self.index - 1][3]))
 
     def peek(self, offset=0):
         index = self.index + offset
@@ -413,15 +418,23 @@ class Parser:
         while True:
             if self.peek() == "[":
                 self.take()
+                bound = self.index
                 self.expression(0)
                 if self.peek() in (":", "+:", "-:"):
+                    # both bounds of a range, and the width of an indexed part-select, are constant
+                    if self.peek() == ":":
+                        self.constant(bound)
                     self.take()
+                    bound = self.index
                     self.expression(0)
+                    self.constant(bound)
                 self.take("]")
             elif self.peek() == "." and self.kind(1) == "ident":
                 self.take()
                 self.take()
             elif self.peek() == "'" and self.peek(1) == "(":
+                # the width or type of a cast is constant
+                self.constant(start)
                 self.take()
                 self.take("(")
                 self.expression(0)
@@ -439,8 +452,10 @@ class Parser:
             self.take(")")
         elif text in ("{", "'{"):
             self.take()
+            count = self.index
             self.expression(0)
             if self.peek() == "{":
+                self.constant(count)
                 self.take()
                 while True:
                     self.expression(0)
@@ -534,18 +549,59 @@ STOP = {";", ",", "?", ":", "=", "+:", "-:", "#", "@", "+=", "-=", "|=", "&=", "
         "<<<=", ">>>="}
 
 
+def matching(tokens, index):
+    """Index of the bracket that closes the one opened at tokens[index]."""
+    depth = 0
+    for at in range(index, len(tokens)):
+        if tokens[at][1] in OPEN:
+            depth += 1
+        elif tokens[at][1] in CLOSE:
+            depth -= 1
+            if depth == 0:
+                return at
+    return len(tokens) - 1
+
+
+def constant_group(tokens, index):
+    """True when the bracket opened at tokens[index] holds a cast width, a range or a
+    replication count, where the language wants a constant."""
+    close = matching(tokens, index)
+    text = tokens[index][1]
+    if text == "(":
+        return close + 1 < len(tokens) and tokens[close + 1][1] == "'"
+    depth = 0
+    for at in range(index + 1, close):
+        token = tokens[at][1]
+        if token in OPEN:
+            if depth == 0 and text == "{" and token == "{":
+                return True
+            depth += 1
+        elif token in CLOSE:
+            depth -= 1
+        elif depth == 0 and text == "[" and token in (":", "+:", "-:"):
+            return True
+        elif depth == 0 and token == ",":
+            return False
+    return False
+
+
 def extent(tokens, index):
-    """Token range [first, last] of the whole expression holding tokens[index]."""
+    """Token range [first, last] of the whole expression holding tokens[index]; a bracket that
+    holds a constant is looked through, so that a select never lands where a constant must be."""
     first = index
     depth = 0
+    passed = 0
     while first > 0:
         kind, text = tokens[first - 1][:2]
         if text in CLOSE:
             depth += 1
         elif text in OPEN:
             if depth == 0:
-                break
-            depth -= 1
+                if not constant_group(tokens, first - 1):
+                    break
+                passed += 1
+            else:
+                depth -= 1
         elif depth == 0:
             if text in STOP or kind == "directive" or (kind == "ident" and text in KEYWORDS):
                 break
@@ -553,7 +609,7 @@ def extent(tokens, index):
                 break
         first -= 1
     last = index
-    depth = 0
+    depth = passed
     while last + 1 < len(tokens):
         kind, text = tokens[last + 1][:2]
         if text in OPEN:
@@ -566,6 +622,17 @@ def extent(tokens, index):
             break
         last += 1
     return first, last
+
+
+def assigned_whole(tokens, first, last):
+    """True when tokens[first..last] is the whole right side of an assignment or the whole
+    argument of a function call."""
+    before = tokens[first - 1][1] if first > 0 else None
+    after = tokens[last + 1][1] if last + 1 < len(tokens) else None
+    if after == ";" and (before == "=" or (before == "<=" and nonblocking(tokens, first - 1))):
+        return True
+    call = first > 1 and before == "(" and tokens[first - 2][0] == "ident" and tokens[first - 2][1] not in KEYWORDS
+    return call and after in (")", ",")
 
 
 def boolean_context(tokens, first, last):
@@ -619,7 +686,8 @@ def schema_edit(text, row, row_line):
     try:
         old_tokens = tokenize(old_text, span_start)
         new_tokens = tokenize(new_text, span_start)
-        old_nodes = Parser(old_tokens).parse()
+        old_parser = Parser(old_tokens)
+        old_nodes = old_parser.parse()
         new_nodes = Parser(new_tokens).parse()
     except (ValueError, ParseError) as error:
         return f"expression not parsed: {error}"
@@ -627,9 +695,11 @@ def schema_edit(text, row, row_line):
     def moved(position):
         return position if position <= change_start else position + delta
 
+    # a select cannot stand where the language wants a constant, so such nodes are passed over
     common = sorted((end - start, start, end) for (start, end), root in old_nodes.items()
                     if start <= change_start and end >= change_end
-                    and new_nodes.get((start, moved(end))) is not None)
+                    and new_nodes.get((start, moved(end))) is not None
+                    and not any(low <= start and end <= high for low, high in old_parser.constants))
     if not common:
         return "no expression that parses the same way with the fault"
     width_safe = row["old"].replace("!", "", 1) != row["new"] or "!=" in row["old"]
@@ -645,6 +715,12 @@ def schema_edit(text, row, row_line):
         else:
             return "removed ! changes the width of every enclosing expression"
     start, end = choice
+
+    # a changed cast width changes the width of the select, which only an assignment, whole,
+    # takes without effect on anything else
+    if any(low <= change_start and change_end <= high for low, high in old_parser.constants):
+        if (start, end) != (span_start, span_end) or not assigned_whole(tokens, first, last):
+            return "a changed width inside an expression"
 
     def flat(fragment, base):
         pieces = []
