@@ -1024,7 +1024,8 @@ def run_schema(rows, args, record):
         say("the schema copy does not elaborate, every row gets its own copy:\n" + failure)
         return rows
     shared = work / "build"
-    tests = sorted({schema.rows[row_id]["test"] for row_id in schema.edits})
+    # every row's test is built and run without a fault here, also for rows with a copy of their own
+    tests = sorted({row["test"] for row in rows})
     built = {}
     baseline = {}
 
@@ -1081,12 +1082,16 @@ def run_schema(rows, args, record):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         baseline.update(pool.map(base_one, [test for test in top_tests if built.get(test)]))
 
-    schema_rows = [row for row in rows if row["id"] in schema.edits and baseline.get(row["test"]) is not None]
-    single = [row for row in rows if row not in schema_rows]
+    # a test that fails without any fault judges no row, in the schema or in a copy of its own
+    failing = {test for test in tests if built.get(test) and baseline.get(test) is None}
+    for row in rows:
+        if row["test"] in failing:
+            record(row, "error", "select", f"      {row['test']} fails without any fault")
+    schema_rows = [row for row in rows if row["id"] in schema.edits and row["test"] not in failing
+                   and built.get(row["test"])]
+    single = [row for row in rows if row not in schema_rows and row["test"] not in failing]
     for row in single:
-        reason = schema.reasons.get(row["id"]) or (
-            "its test does not build in the schema copy" if not built.get(row["test"])
-            else "its test fails in the schema copy without a fault")
+        reason = schema.reasons.get(row["id"]) or "its test does not build in the schema copy"
         say(f"{row['id']:>3} own copy: {reason}")
 
     def run_one(row):
@@ -1167,10 +1172,10 @@ def eqy(args):
     config.write_text(
         "[gold]\n"
         f"read_slang {' '.join(gold)} --top {args.top} -D SYNTHESIS\n"
-        f"prep -top {args.top}\n\n"
+        f"prep -top {args.top}\nmemory_map -rom-only\n\n"
         "[gate]\n"
         f"read_slang {' '.join(gate)} --top {args.top} -D SYNTHESIS\n"
-        f"prep -top {args.top}\n\n"
+        f"prep -top {args.top}\nmemory_map -rom-only\n\n"
         "[strategy sat]\nuse sat\ndepth 5\n\n"
         "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n")
     jobs = str(min(4, os.cpu_count() or 1))
