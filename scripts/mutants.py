@@ -1176,7 +1176,7 @@ def eqy(args):
         "[gate]\n"
         f"read_slang {' '.join(gate)} --top {args.top} -D SYNTHESIS\n"
         f"prep -top {args.top}\nmemory_map -rom-only\n\n"
-        "[strategy sat]\nuse sat\ndepth 5\n\n"
+        "[strategy sat]\nuse sat\ndepth 5\ntimeout 120\n\n"
         "[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n")
     jobs = str(min(4, os.cpu_count() or 1))
     result = subprocess.run(["eqy", "-j", jobs, "-f", str(config)], cwd=work, capture_output=True, text=True)
