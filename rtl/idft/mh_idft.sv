@@ -19,6 +19,10 @@ module mh_idft
   localparam int META_DEPTH = 1024;
   localparam int META_PTR_W = $clog2(META_DEPTH);
   localparam int NEAR_DEPTH = 4;
+  // A kill advances the epoch of a slot only when a live symbol of the slot was queued since
+  // the last advance. Symbols queued after a symbol leave after it, so fewer than
+  // META_DEPTH + NEAR_DEPTH advances pass while one symbol is queued, and its epoch value
+  // cannot come back before it leaves.
   localparam int EPOCH_W = META_PTR_W + 1;
   localparam int LIVE_W = META_PTR_W + 1;
   localparam int OUT_DEPTH = 4;
@@ -255,8 +259,17 @@ module mh_idft
   end
 
   // per-slot epoch and count of live queued symbols
+  logic [N_JOB_SLOTS-1:0] epoch_step;
+
   assign meta_head   = head_entry.meta;
   assign head_killed = head_entry.dead || (head_entry.epoch != epoch_r[meta_head.slot]);
+
+  always_comb begin
+    for (int i = 0; i < N_JOB_SLOTS; i++) begin
+      epoch_step[i] = i_kill_valid && (int'(i_kill_slot) == i) &&
+          ((live_r[i] != '0) || (meta_push && !push_dead && (int'(meta_in.slot) == i)));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,11 +279,9 @@ module mh_idft
       end
     end else begin
       for (int i = 0; i < N_JOB_SLOTS; i++) begin
+        if (epoch_step[i]) epoch_r[i] <= epoch_r[i] + 1'b1;
         if (i_kill_valid && (int'(i_kill_slot) == i)) begin
           live_r[i] <= '0;
-          if ((live_r[i] != '0) || (meta_push && !push_dead && (int'(meta_in.slot) == i))) begin
-            epoch_r[i] <= epoch_r[i] + 1'b1;
-          end
         end else begin
           live_r[i] <= live_r[i] +
               LIVE_W'(meta_push && !push_dead && (int'(meta_in.slot) == i)) -
@@ -302,6 +313,40 @@ module mh_idft
   end
 
 `ifndef SYNTHESIS
+  // queued live symbols per slot and epoch
+  int held[N_JOB_SLOTS][2**EPOCH_W];
+  logic epoch_clash;
+
+  initial begin
+    for (int i = 0; i < N_JOB_SLOTS; i++) begin
+      for (int e = 0; e < 2 ** EPOCH_W; e++) held[i][e] = 0;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < N_JOB_SLOTS; i++) begin
+        for (int e = 0; e < 2 ** EPOCH_W; e++) held[i][e] = 0;
+      end
+    end else begin
+      if (meta_push && !push_dead) held[meta_in.slot][push_entry.epoch]++;
+      if (meta_pop && !head_entry.dead) held[meta_head.slot][head_entry.epoch]--;
+    end
+  end
+
+  always_comb begin
+    epoch_clash = 1'b0;
+    for (int i = 0; i < N_JOB_SLOTS; i++) begin
+      if (epoch_step[i] && held[i][EPOCH_W'(epoch_r[i]+1'b1)] != 0) epoch_clash = 1'b1;
+    end
+  end
+
+  if (2 ** EPOCH_W <= META_DEPTH + NEAR_DEPTH) begin : g_epoch_width
+    $error("EPOCH_W too small for the symbol queue");
+  end
+
+  a_epoch_unheld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !epoch_clash);
   a_in_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_fire |-> i_eq.first == (in_index_r == '0));

@@ -108,13 +108,35 @@ module mh_idft_buf
     end
   end
 
-  // write queues, one per bank; the last element of a symbol leaves an end marker in both
+  // write queues, one per bank
+  // The last word of a symbol in each bank carries the end flag. An end marker, which takes a
+  // queue slot but no bank cycle, is queued only for the bank that a killed input symbol left
+  // short, because a marker in every symbol would take free bank cycles at full rate and let
+  // the queue grow by one per symbol.
+  logic [A_W-1:0] wr_bank_count_r[2];
+  logic [1:0] wr_bank_end;
+  logic [1:0] bank_done;
+
   for (genvar b = 0; b < 2; b++) begin : g_queue_in
-    assign q_push[b] = wr_fire && ((wr_bank == 1'(b)) || i_wr.sym_last);
+    assign wr_bank_end[b] = (wr_bank_count_r[b] + 1'b1 == wr_half);
+    assign bank_done[b] = (wr_bank_count_r[b] == wr_half);
+    assign q_push[b] = wr_fire && ((wr_bank == 1'(b)) || (i_wr.sym_last && !bank_done[b]));
     assign q_in[b].marker = (wr_bank != 1'(b));
-    assign q_in[b].sym_end = i_wr.sym_last;
+    assign q_in[b].sym_end = i_wr.sym_last || wr_bank_end[b];
     assign q_in[b].word = ring_add(wr_base, i_wr.addr >> 1);
     assign q_in[b].data = i_wr.data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_bank_count_r[0] <= '0;
+      wr_bank_count_r[1] <= '0;
+    end else if (wr_fire) begin
+      for (int b = 0; b < 2; b++) begin
+        if (i_wr.sym_last) wr_bank_count_r[b] <= '0;
+        else if (wr_bank == 1'(b)) wr_bank_count_r[b] <= wr_bank_count_r[b] + 1'b1;
+      end
+    end
   end
 
   // symbol queue
@@ -179,6 +201,8 @@ module mh_idft_buf
   end
 
   // queue drain, into a bank the reader leaves free
+  // A read held by a downstream stall leaves its bank free, so that the queues drain while the
+  // stage waits.
   logic [1:0] q_valid;
   logic [1:0] q_pop;
   logic [1:0] bank_we;
@@ -205,7 +229,7 @@ module mh_idft_buf
         .o_count(q_count[b])
     );
 
-    assign q_pop[b] = q_valid[b] && (q_head[b].marker || !(rd_a_valid_r && (rd_a_bank_r == 1'(b))));
+    assign q_pop[b] = q_valid[b] && (q_head[b].marker || !bank_re[b]);
     assign bank_we[b] = q_pop[b] && !q_head[b].marker;
     assign bank_re[b] = rd_fire && (rd_a_bank_r == 1'(b));
     assign end_seen[b] = q_pop[b] && q_head[b].sym_end;
@@ -340,6 +364,11 @@ module mh_idft_buf
   a_ends_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(ends_r[0]) <= D_DEPTH + 2 && int'(ends_r[1]) <= D_DEPTH + 2);
+  a_bank_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_fire |-> !bank_done[wr_bank]);
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(q_count[0]) <= IDFT_QUEUE_BOUND && int'(q_count[1]) <= IDFT_QUEUE_BOUND);
   a_ends_follow_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_pop |-> ends_r[0] != '0 && ends_r[1] != '0);

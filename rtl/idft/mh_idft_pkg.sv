@@ -18,6 +18,8 @@ package mh_idft_pkg;
   localparam int IDFT_DELAY = IDFT_N_MAX;
   localparam int IDFT_TIME_W = 14;
   localparam int IDFT_QUEUE_DEPTH = 16;
+  // largest write queue backlog for any traffic, from the bank balance of the address orders
+  localparam int IDFT_QUEUE_BOUND = 12;
   localparam int IDFT_DESC_DEPTH = 128;
 
   typedef struct packed {
