@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Random transform-precoded symbols for the IDFT testbench, with scipy.fft expectations."""
+"""Random transform-precoded symbols for the IDFT testbench, with scipy.fft expectations, the
+exact twiddle factors of every stage size and the rounded ideal butterfly coefficients."""
+import math
 import os
 import sys
 
@@ -11,6 +13,15 @@ SCALE = 4096
 SYMBOLS_PER_JOB = 3
 # size steps, driven back to back; the repeated sizes give the same-size reference
 STEP_SIZES = [1, 1, 100, 100, 1, 2, 50, 4, 75, 96, 96, 3, 60, 100, 5, 1]
+# queue phase: every size in turn, long enough that each stage reads and writes the same size
+# for a read delay and three symbols
+READ_DELAY = 1200
+QUEUE_JOB_SYMBOLS = 12
+# epoch phase, in its own slots: a live job, a job killed once it is in, short jobs of the
+# same slot each killed as soon as its symbol is in, then a live job in that slot
+EPOCH_SLOTS = (40, 41)
+EPOCH_SHORT_JOBS = 7
+COEF_FRAC = 14
 
 
 def legal_m():
@@ -23,6 +34,50 @@ def legal_m():
         if r == 1:
             out.append(m)
     return out
+
+
+def radix_order(n):
+    """Stage radices of a 12*M-point transform: fours, then a two, threes and fives."""
+    count = {}
+    for p in (2, 3, 5):
+        count[p] = 0
+        while n % p == 0:
+            n //= p
+            count[p] += 1
+    return [4] * (count[2] // 2) + [2] * (count[2] % 2) + [3] * count[3] + [5] * count[5]
+
+
+def twiddle_spans():
+    spans = set()
+    for m in legal_m():
+        r = radix_order(12 * m)
+        spans.update(math.prod(r[s:]) for s in range(len(r)))
+    return sorted(spans)
+
+
+def write_twiddles(path):
+    """Phase words of m/span turns with the exact cos and sin in units of 2^-14."""
+    with open(path, "w") as f:
+        lines = []
+        for span in twiddle_spans():
+            step = round(2**32 / span) % 2**32
+            for m in range(span):
+                angle = 2 * math.pi * m / span
+                re = math.cos(angle) * 2**COEF_FRAC
+                im = math.sin(angle) * 2**COEF_FRAC
+                lines.append(f"{(m * step) % 2**32:08x} {re:.6f} {im:.6f}")
+        f.write(f"{len(lines)}\n" + "\n".join(lines) + "\n")
+
+
+def write_bfly_coefficients(path):
+    """Rounded ideal radix-r roots of unity exp(2*pi*j*i/r) at 2^-14."""
+    with open(path, "w") as f:
+        for r in range(1, 6):
+            for i in range(r):
+                angle = 2 * math.pi * i / r
+                c = round(math.cos(angle) * 2**COEF_FRAC)
+                s = round(math.sin(angle) * 2**COEF_FRAC)
+                f.write(f"{r} {i} {c} {s}\n")
 
 
 def qam(rng, qm, n):
@@ -45,16 +100,32 @@ def main(out_dir):
     rng.shuffle(order)
     jobs += [(m, 2, i % 2) for i, m in enumerate(order[:16])]
     jobs += [(m, 3, 0) for m in STEP_SIZES]
+    queue_jobs = []
+    for m in legal_m():
+        count = -(-2 * READ_DELAY // (12 * m)) + 3
+        while count > 0:
+            queue_jobs.append((m, 4, 0, min(count, QUEUE_JOB_SYMBOLS)))
+            count -= QUEUE_JOB_SYMBOLS
+    live_slot, dead_slot = EPOCH_SLOTS
+    epoch_jobs = [(4, 5, 0, 2, live_slot), (2, 5, 2, 2, dead_slot)]
+    epoch_jobs += [(1, 5, 2, 1, dead_slot)] * EPOCH_SHORT_JOBS
+    epoch_jobs += [(3, 5, 0, SYMBOLS_PER_JOB, dead_slot)]
+    jobs = [(m, phase, kill, SYMBOLS_PER_JOB, None) for m, phase, kill in jobs]
+    jobs += [(m, phase, kill, count, None) for m, phase, kill, count in queue_jobs]
+    jobs += epoch_jobs
+    write_twiddles(os.path.join(out_dir, "idft_twiddle.txt"))
+    write_bfly_coefficients(os.path.join(out_dir, "idft_bfly_coef.txt"))
     with open(os.path.join(out_dir, "idft_in.txt"), "w") as fin, open(
         os.path.join(out_dir, "idft_exp.txt"), "w"
     ) as fexp:
-        fin.write(f"{len(jobs) * SYMBOLS_PER_JOB}\n")
-        for job, (m, phase, kill) in enumerate(jobs):
+        fin.write(f"{sum(job[3] for job in jobs)}\n")
+        for job, (m, phase, kill, count, slot) in enumerate(jobs):
             n = 12 * m
             modulation = int(rng.integers(0, 4))
-            slot = job % 64
+            if slot is None:
+                slot = job % 64
             c_init = int(rng.integers(0, 2**31))
-            for symbol in range(SYMBOLS_PER_JOB):
+            for symbol in range(count):
                 mu = int(rng.integers(30000, 65000))
                 x = qam(rng, 2 * modulation + 2, n)
                 noise = (rng.standard_normal(n) + 1j * rng.standard_normal(n)) * 0.05
@@ -62,9 +133,9 @@ def main(out_dir):
                 re = np.clip(np.round(z.real * SCALE), -32768, 32767).astype(int)
                 im = np.clip(np.round(z.imag * SCALE), -32768, 32767).astype(int)
                 d = fft.ifft(re + 1j * im, norm="ortho")
-                last_job = symbol == SYMBOLS_PER_JOB - 1
+                last_job = symbol == count - 1
                 fin.write(
-                    f"{n} {m} {slot} {modulation} {c_init} {symbol} {int(last_job)} {mu} {phase} {kill}\n"
+                    f"{n} {m} {slot} {modulation} {c_init} {symbol} {int(last_job)} {mu} {phase} {kill} {job}\n"
                 )
                 for k in range(n):
                     fin.write(f"{re[k] & 0xFFFF:04x} {im[k] & 0xFFFF:04x}\n")

@@ -1,14 +1,35 @@
 module tb_idft;
   import mh_pkg::*;
+  import mh_idft_pkg::*;
 
-  localparam int MAX_SYMBOLS = 512;
-  localparam int MAX_SAMPLES = 200000;
-  localparam int WATCHDOG = 400000;
+  localparam int MAX_SYMBOLS = 2048;
+  localparam int MAX_SAMPLES = 300000;
+  localparam int MAX_TWIDDLES = 20000;
+  localparam int WATCHDOG = 1000000;
   localparam real MAX_ERR_LSB = 4.0;
   localparam real MIN_SNR_DB = 60.0;
   localparam int MAX_JOB_GAP = 4;
   localparam int MAX_STEP_IDLE = 300;
   localparam int MAX_STEPS = 64;
+  localparam int BUFFERS = 7;
+  localparam int TWIDDLE_LAT = 4;
+  // the epoch phase holds the output until its first symbol has waited at the output
+  localparam int EPOCH_STALL = 12000;
+  // after the last symbol, longer than a symbol takes through the unit
+  localparam int DRAIN = 12000;
+  // the next job of a killed slot starts after the busy check of the kill
+  localparam int KILL_HOLD = 4;
+  // Twiddle error budget in 2^-14: quarter-wave table at 2^-15 (1/4), first-order correction
+  // (1/4 for its rounding, 0.08 for the second-order term), phase truncation (0.02) and the
+  // output rounding (1/2). Any rounding to nearest keeps its mean error within half an LSB.
+  localparam real TW_MAX_ERR = 1.1;
+  localparam real TW_MEAN_ERR = 0.5;
+  // Ties of the halving butterflies round up, a quarter of a data LSB on average. The output
+  // gain, at most 0.21 LSB per data LSB, and the halving of every later stage keep the sum over
+  // the stages under 2 * 1/4 * 0.21 < 1/8 LSB.
+  localparam real MEAN_ERR_LSB = 0.125;
+  localparam int BFLY_VECTORS = 20000;
+  localparam int BFLY_LAT = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -50,6 +71,7 @@ module tb_idft;
   int sym_mu[MAX_SYMBOLS];
   int sym_phase[MAX_SYMBOLS];
   int sym_kill[MAX_SYMBOLS];
+  int sym_job[MAX_SYMBOLS];
   int sym_killed[MAX_SYMBOLS];
   int sym_start[MAX_SYMBOLS];
   logic [15:0] in_re[MAX_SAMPLES];
@@ -59,9 +81,14 @@ module tb_idft;
 
   int errors = 0;
 
-  // phases 0 and 3 run with input and output at full rate
+  // phases 0, 3 and 4 run with input and output at full rate, phase 5 with the input at full
+  // rate and the output held for EPOCH_STALL cycles
   function automatic bit full_rate(int s);
-    return sym_phase[s] == 0 || sym_phase[s] == 3;
+    return sym_phase[s] == 0 || sym_phase[s] == 3 || sym_phase[s] == 4;
+  endfunction
+
+  function automatic bit full_rate_in(int s);
+    return full_rate(s) || sym_phase[s] == 5;
   endfunction
 
   initial begin
@@ -75,12 +102,16 @@ module tb_idft;
       $display("TEST FAILED: vector files missing");
       $finish;
     end
-    code  = $fscanf(fd_in, "%d", n_symbols);
+    code = $fscanf(fd_in, "%d", n_symbols);
+    if (code != 1 || n_symbols > MAX_SYMBOLS) begin
+      $display("TEST FAILED: more symbols than the testbench holds");
+      $finish;
+    end
     total = 0;
     for (int s = 0; s < n_symbols; s++) begin
       code = $fscanf(
           fd_in,
-          "%d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d",
           sym_size[s],
           sym_num_rb[s],
           sym_slot[s],
@@ -90,10 +121,11 @@ module tb_idft;
           sym_last_job[s],
           sym_mu[s],
           sym_phase[s],
-          sym_kill[s]
+          sym_kill[s],
+          sym_job[s]
       );
       sym_killed[s] = 0;
-      if (code != 10) begin
+      if (code != 11) begin
         $display("TEST FAILED: bad symbol header %0d", s);
         $finish;
       end
@@ -117,12 +149,22 @@ module tb_idft;
     $display("loaded %0d symbols, %0d samples", n_symbols, total);
   end
 
+  int cycle = 0;
+  int out_sym = 0;
+  int out_k = 0;
+
   // driver
   int in_sym = 0;
   int in_k = 0;
   int in_done = 0;
   int kills = 0;
   int kill_at = -1;
+  int kill_jobs[$];
+  int kill_after = 0;
+  int kill_hold = 0;
+  int epoch_started = 0;
+  int stall_active = 0;
+  int stall_start = 0;
 
   task automatic load_element();
     int s;
@@ -144,8 +186,9 @@ module tb_idft;
     eq <= e;
   endtask
 
-  // a killed job stops at element 5 of its symbol 1 with nothing offered in the kill cycle, or
-  // (slots 1 mod 4) with the last element of symbol 1 offered in the kill cycle
+  // a job of kill type 1 stops at element 5 of its symbol 1 with nothing offered in the kill
+  // cycle, or (slots 1 mod 4) with the last element of symbol 1 offered in the kill cycle; a job
+  // of kill type 2 is killed in the cycle after its last element
   int skip_pending = 0;
 
   function automatic int kill_point(int s);
@@ -168,18 +211,28 @@ module tb_idft;
       end else begin
         if (eq_valid && eq_ready) begin
           if (in_k == sym_size[in_sym] - 1) begin
+            if (sym_kill[in_sym] == 2 && sym_last_job[in_sym] != 0) kill_after = in_sym + 1;
             in_k = 0;
             in_sym++;
           end else begin
             in_k++;
           end
         end
-        if (in_sym < n_symbols && sym_kill[in_sym] != 0 && sym_index[in_sym] == 1 &&
+        if (kill_after != 0) begin
+          kill_valid <= 1'b1;
+          kill_slot  <= SLOT_W'(sym_slot[kill_after-1]);
+          kill_jobs.push_back(sym_job[kill_after-1]);
+          kills++;
+          kill_after = 0;
+          kill_hold  = KILL_HOLD;
+          eq_valid <= 1'b0;
+        end else if (in_sym < n_symbols && sym_kill[in_sym] == 1 && sym_index[in_sym] == 1 &&
             in_k == kill_point(
                 in_sym
             ) && !(eq_valid && !eq_ready)) begin
           kill_valid <= 1'b1;
           kill_slot  <= SLOT_W'(sym_slot[in_sym]);
+          kill_jobs.push_back(sym_job[in_sym]);
           kills++;
           if (in_k == sym_size[in_sym] - 1) begin
             load_element();
@@ -193,7 +246,17 @@ module tb_idft;
           in_done = 1;
           eq_valid <= 1'b0;
         end else if (!(eq_valid && !eq_ready)) begin
-          if (full_rate(in_sym) || ($urandom % 10) < 7) begin
+          if (kill_hold > 0) begin
+            kill_hold--;
+            eq_valid <= 1'b0;
+          end else if (sym_phase[in_sym] == 5 && epoch_started == 0 && out_sym < in_sym) begin
+            eq_valid <= 1'b0;
+          end else if (full_rate_in(in_sym) || ($urandom % 10) < 7) begin
+            if (sym_phase[in_sym] == 5 && epoch_started == 0) begin
+              epoch_started = 1;
+              stall_active  = 1;
+              stall_start   = cycle;
+            end
             load_element();
             eq_valid <= 1'b1;
           end else begin
@@ -205,13 +268,16 @@ module tb_idft;
   end
 
   // checker
-  int out_sym = 0;
-  int out_k = 0;
   real max_err = 0.0;
+  real bias_re = 0.0;
+  real bias_im = 0.0;
+  int bias_count = 0;
+  real bias_m_re[101];
+  real bias_m_im[101];
+  int bias_m_count[101];
   real min_snr = 1000.0;
   real sig_energy;
   real err_energy;
-  int cycle = 0;
   int first_in_cycle = -1;
   int phase0_last_cycle = 0;
   int phase0_samples = 0;
@@ -241,7 +307,9 @@ module tb_idft;
       end
       if (td_valid && td_ready) check_element();
       if (kill_valid) apply_kill();
-      td_ready <= (out_sym < n_symbols && full_rate(out_sym)) || (($urandom % 10) < 7);
+      if (stall_active != 0 && in_done != 0 && cycle - stall_start >= EPOCH_STALL) stall_active = 0;
+      if (stall_active != 0) td_ready <= 1'b0;
+      else td_ready <= (out_sym < n_symbols && full_rate_in(out_sym)) || (($urandom % 10) < 7);
       if (eq_valid && !eq_ready && in_sym < n_symbols && sym_phase[in_sym] == 3) begin
         in_stall[in_sym]++;
       end
@@ -275,6 +343,12 @@ module tb_idft;
     end
     dr = real'($signed(td.re)) - exp_re[idx];
     di = real'($signed(td.im)) - exp_im[idx];
+    bias_re += dr;
+    bias_im += di;
+    bias_count++;
+    bias_m_re[sym_num_rb[s]] += dr;
+    bias_m_im[sym_num_rb[s]] += di;
+    bias_m_count[sym_num_rb[s]]++;
     if (dr < 0) dr = -dr;
     if (di < 0) di = -di;
     if (dr > max_err) max_err = dr;
@@ -337,7 +411,7 @@ module tb_idft;
       if (out_sym == n_symbols)
         fork
           begin
-            repeat (4) @(posedge clk);
+            repeat (DRAIN) @(posedge clk);
             finish();
           end
         join_none
@@ -357,12 +431,14 @@ module tb_idft;
     while (out_sym < n_symbols && sym_killed[out_sym] != 0) out_sym++;
   endtask
 
-  // symbols of the killed slot that are not fully out are never delivered
+  // symbols of the killed job that are not fully out are never delivered
   task automatic apply_kill();
     int slot;
+    int job;
     slot = int'(kill_slot);
+    job  = kill_jobs.pop_front();
     for (int s = out_sym; s < n_symbols; s++) begin
-      if (sym_slot[s] == slot) sym_killed[s] = 1;
+      if (sym_job[s] == job) sym_killed[s] = 1;
     end
     if (out_sym < n_symbols && sym_killed[out_sym] != 0) begin
       out_k = 0;
@@ -380,7 +456,7 @@ module tb_idft;
     if (out_sym == n_symbols) begin
       fork
         begin
-          repeat (4) @(posedge clk);
+          repeat (DRAIN) @(posedge clk);
           finish();
         end
       join_none
@@ -415,6 +491,56 @@ module tb_idft;
     if (worst > MAX_STEP_IDLE) errors++;
   endtask
 
+  task automatic report_twiddles();
+    real mean_re;
+    real mean_im;
+    mean_re = tw_sum_re / tw_count;
+    mean_im = tw_sum_im / tw_count;
+    $display("twiddles: %0d of %0d checked, %0d off the nearest value", tw_checked, tw_count,
+             tw_off_nearest);
+    $display("twiddle error: largest %f LSB (bound %f), mean re %f im %f LSB (bound %f)",
+             tw_max_err, TW_MAX_ERR, mean_re, mean_im, TW_MEAN_ERR);
+    if (tw_checked != tw_count || tw_max_err > TW_MAX_ERR || abs_real(
+            mean_re
+        ) > TW_MEAN_ERR || abs_real(
+            mean_im
+        ) > TW_MEAN_ERR) begin
+      errors++;
+      $display("ERROR: twiddle unit outside its error bounds");
+    end
+  endtask
+
+  task automatic report_bias();
+    real mean_re;
+    real mean_im;
+    real worst;
+    int  worst_m;
+    worst   = 0.0;
+    worst_m = 0;
+    $display("mean signed error per M (re, im) in LSB, bound %f:", MEAN_ERR_LSB);
+    for (int m = 1; m <= 100; m++) begin
+      if (bias_m_count[m] == 0) continue;
+      mean_re = bias_m_re[m] / bias_m_count[m];
+      mean_im = bias_m_im[m] / bias_m_count[m];
+      $display("  M=%3d %9.5f %9.5f  (%0d samples)", m, mean_re, mean_im, bias_m_count[m]);
+      if (abs_real(mean_re) > worst || abs_real(mean_im) > worst) begin
+        worst   = (abs_real(mean_re) > abs_real(mean_im)) ? abs_real(mean_re) : abs_real(mean_im);
+        worst_m = m;
+      end
+    end
+    $display(
+        "mean signed error over %0d samples: re %f im %f LSB, largest per M %f at M=%0d (bound %f)",
+        bias_count, bias_re / bias_count, bias_im / bias_count, worst, worst_m, MEAN_ERR_LSB);
+    if (worst > MEAN_ERR_LSB || abs_real(
+            bias_re / bias_count
+        ) > MEAN_ERR_LSB || abs_real(
+            bias_im / bias_count
+        ) > MEAN_ERR_LSB) begin
+      errors++;
+      $display("ERROR: mean signed error above its bound");
+    end
+  endtask
+
   task automatic finish();
     $display("symbols %0d, max abs error %f LSB (bound %f), min SNR %f dB (bound %f)", n_symbols,
              max_err, MAX_ERR_LSB, min_snr, MIN_SNR_DB);
@@ -425,6 +551,10 @@ module tb_idft;
              max_job_gap, MAX_JOB_GAP);
     if (max_job_gap > MAX_JOB_GAP) errors++;
     report_steps();
+    report_queues();
+    report_twiddles();
+    report_bias();
+    report_bfly();
     if (busy != '0) begin
       errors++;
       $display("ERROR: busy %h after the last symbol", busy);
@@ -432,6 +562,255 @@ module tb_idft;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  endtask
+
+  // write queue depth of every stage buffer, overall and per M while a buffer writes and reads
+  // symbols of one size
+  int q_peak[BUFFERS];
+  int q_peak_m[101][BUFFERS];
+  int q_wr_rb[BUFFERS];
+
+  task automatic queue_probe(int k, int count0, int count1, bit wr_valid, int wr_rb, bit head_valid,
+                             int head_rb);
+    int depth;
+    depth = (count0 > count1) ? count0 : count1;
+    if (wr_valid) q_wr_rb[k] = wr_rb;
+    if (depth > q_peak[k]) q_peak[k] = depth;
+    if (head_valid && head_rb == q_wr_rb[k] && head_rb <= 100 && depth > q_peak_m[head_rb][k])
+      q_peak_m[head_rb][k] = depth;
+  endtask
+
+  for (genvar k = 0; k < BUFFERS - 1; k++) begin : g_queue_probe
+    always @(posedge clk) begin
+      if (rst_n)
+        queue_probe(k, int'(dut.g_stage[k].u_stage.u_buf.q_count[0]),
+                    int'(dut.g_stage[k].u_stage.u_buf.q_count[1]),
+                    dut.g_stage[k].u_stage.u_buf.i_wr_valid,
+                    int'(dut.g_stage[k].u_stage.u_buf.i_wr.num_rb),
+                    dut.g_stage[k].u_stage.u_buf.head_valid_r,
+                    int'(dut.g_stage[k].u_stage.u_buf.head_num_rb_r));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n)
+      queue_probe(BUFFERS - 1, int'(dut.u_out.u_buf.q_count[0]), int'(dut.u_out.u_buf.q_count[1]),
+                  dut.u_out.u_buf.i_wr_valid, int'(dut.u_out.u_buf.i_wr.num_rb),
+                  dut.u_out.u_buf.head_valid_r, int'(dut.u_out.u_buf.head_num_rb_r));
+  end
+
+  task automatic report_queues();
+    string line;
+    $display(
+        "write queue peak depth per M (stage buffers 0 to 5, output buffer), same-size traffic");
+    for (int m = 1; m <= 100; m++) begin
+      if (q_peak_m[m][0] == 0 && q_peak_m[m][BUFFERS-1] == 0) continue;
+      line = $sformatf("  M=%3d", m);
+      for (int k = 0; k < BUFFERS; k++) line = {line, $sformatf(" %3d", q_peak_m[m][k])};
+      $display("%s", line);
+    end
+    line = "write queue peak depth over the whole run:";
+    for (int k = 0; k < BUFFERS; k++) line = {line, $sformatf(" %0d", q_peak[k])};
+    $display("%s", line);
+  endtask
+
+  // twiddle unit against the rounded ideal cos and sin of every phase of every stage size
+  int tw_count = 0;
+  logic [31:0] tw_phase_list[MAX_TWIDDLES];
+  real tw_re_list[MAX_TWIDDLES];
+  real tw_im_list[MAX_TWIDDLES];
+  logic [31:0] tw_phase;
+  logic signed [15:0] tw_re;
+  logic signed [15:0] tw_im;
+  int tw_next = 0;
+  int tw_pipe[TWIDDLE_LAT+1];
+  int tw_checked = 0;
+  int tw_off_nearest = 0;
+  real tw_max_err = 0.0;
+  real tw_sum_re = 0.0;
+  real tw_sum_im = 0.0;
+
+  mh_idft_twiddle u_twiddle_check (
+      .i_clk  (clk),
+      .i_en   (1'b1),
+      .i_phase(tw_phase),
+      .o_re   (tw_re),
+      .o_im   (tw_im)
+  );
+
+  initial begin
+    int fd;
+    int code;
+    fd = $fopen("idft_twiddle.txt", "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: twiddle file missing");
+      $finish;
+    end
+    code = $fscanf(fd, "%d", tw_count);
+    if (code != 1 || tw_count > MAX_TWIDDLES || tw_count <= 0) begin
+      $display("TEST FAILED: bad twiddle count");
+      $finish;
+    end
+    for (int i = 0; i < tw_count; i++) begin
+      code = $fscanf(fd, "%h %f %f", tw_phase_list[i], tw_re_list[i], tw_im_list[i]);
+      if (code != 3) begin
+        $display("TEST FAILED: twiddle file short at line %0d", i);
+        $finish;
+      end
+    end
+    $fclose(fd);
+    for (int i = 0; i <= TWIDDLE_LAT; i++) tw_pipe[i] = -1;
+  end
+
+  function automatic real abs_real(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  always @(posedge clk) begin
+    int  i;
+    real err_re;
+    real err_im;
+    i = tw_pipe[TWIDDLE_LAT];
+    if (i >= 0) begin
+      err_re = real'(tw_re) - tw_re_list[i];
+      err_im = real'(tw_im) - tw_im_list[i];
+      tw_checked++;
+      tw_sum_re += err_re;
+      tw_sum_im += err_im;
+      if (abs_real(err_re) > 0.5 || abs_real(err_im) > 0.5) tw_off_nearest++;
+      if (abs_real(err_re) > tw_max_err) tw_max_err = abs_real(err_re);
+      if (abs_real(err_im) > tw_max_err) tw_max_err = abs_real(err_im);
+    end
+    for (int k = TWIDDLE_LAT; k > 0; k--) tw_pipe[k] = tw_pipe[k-1];
+    if (tw_count > 0 && tw_next < tw_count) begin
+      tw_phase <= tw_phase_list[tw_next];
+      tw_pipe[0] = tw_next;
+      tw_next++;
+    end else begin
+      tw_pipe[0] = -1;
+    end
+  end
+
+  // butterfly against the radix-r DFT with the rounded ideal coefficients, halved and rounded
+  // half up, bit for bit; radix 1 passes its input unchanged
+  int bf_coef_c[6][5];
+  int bf_coef_s[6][5];
+  logic [2:0] bf_radix;
+  logic [2:0] bf_index;
+  idft_cplx_t bf_x[5];
+  idft_cplx_t bf_y;
+  longint bf_exp_re[BFLY_VECTORS];
+  longint bf_exp_im[BFLY_VECTORS];
+  int bf_pipe[BFLY_LAT+1];
+  int bf_next = 0;
+  int bf_checked = 0;
+  int bf_mismatch = 0;
+  int bf_loaded = 0;
+
+  mh_idft_bfly u_bfly_check (
+      .i_clk  (clk),
+      .i_en   (1'b1),
+      .i_radix(bf_radix),
+      .i_index(bf_index),
+      .i_x0   (bf_x[0]),
+      .i_x1   (bf_x[1]),
+      .i_x2   (bf_x[2]),
+      .i_x3   (bf_x[3]),
+      .i_x4   (bf_x[4]),
+      .o_y    (bf_y)
+  );
+
+  initial begin
+    int fd;
+    int code;
+    int r;
+    int i;
+    int c;
+    int sn;
+    fd = $fopen("idft_bfly_coef.txt", "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: butterfly coefficient file missing");
+      $finish;
+    end
+    for (int line = 0; line < 15; line++) begin
+      code = $fscanf(fd, "%d %d %d %d", r, i, c, sn);
+      if (code != 4 || r < 1 || r > 5 || i >= r) begin
+        $display("TEST FAILED: bad butterfly coefficient line %0d", line);
+        $finish;
+      end
+      bf_coef_c[r][i] = c;
+      bf_coef_s[r][i] = sn;
+    end
+    $fclose(fd);
+    bf_loaded = 1;
+    for (int k = 0; k <= BFLY_LAT; k++) bf_pipe[k] = -1;
+  end
+
+  function automatic idft_cplx_t bf_random();
+    idft_cplx_t x;
+    x.re = IDFT_DATA_W'(int'($urandom % (1 << 19)) - (1 << 18));
+    x.im = IDFT_DATA_W'(int'($urandom % (1 << 19)) - (1 << 18));
+    return x;
+  endfunction
+
+  always @(posedge clk) begin
+    int v;
+    int r;
+    int k;
+    longint sum_re;
+    longint sum_im;
+    idft_cplx_t x[5];
+    v = bf_pipe[BFLY_LAT];
+    if (v >= 0) begin
+      bf_checked++;
+      if (longint'(bf_y.re) != bf_exp_re[v] || longint'(bf_y.im) != bf_exp_im[v]) begin
+        bf_mismatch++;
+        if (bf_mismatch < 5)
+          $display(
+              "ERROR: butterfly vector %0d got (%0d, %0d) expected (%0d, %0d)",
+              v,
+              bf_y.re,
+              bf_y.im,
+              bf_exp_re[v],
+              bf_exp_im[v]
+          );
+      end
+    end
+    for (int p = BFLY_LAT; p > 0; p--) bf_pipe[p] = bf_pipe[p-1];
+    bf_pipe[0] = -1;
+    if (bf_loaded != 0 && bf_next < BFLY_VECTORS) begin
+      r = 1 + int'($urandom % 5);
+      k = int'($urandom % r);
+      for (int m = 0; m < 5; m++) x[m] = bf_random();
+      if (r == 1) begin
+        sum_re = longint'(x[0].re);
+        sum_im = longint'(x[0].im);
+      end else begin
+        sum_re = longint'(x[0].re) <<< IDFT_COEF_FRAC;
+        sum_im = longint'(x[0].im) <<< IDFT_COEF_FRAC;
+        for (int m = 1; m < r; m++) begin
+          sum_re += longint'(x[m].re) * bf_coef_c[r][(m*k)%r] -
+              longint'(x[m].im) * bf_coef_s[r][(m*k)%r];
+          sum_im += longint'(x[m].re) * bf_coef_s[r][(m*k)%r] +
+              longint'(x[m].im) * bf_coef_c[r][(m*k)%r];
+        end
+        sum_re = (sum_re + (longint'(1) <<< IDFT_COEF_FRAC)) >>> (IDFT_COEF_FRAC + 1);
+        sum_im = (sum_im + (longint'(1) <<< IDFT_COEF_FRAC)) >>> (IDFT_COEF_FRAC + 1);
+      end
+      bf_exp_re[bf_next] = sum_re;
+      bf_exp_im[bf_next] = sum_im;
+      bf_radix <= 3'(r);
+      bf_index <= 3'(k);
+      for (int m = 0; m < 5; m++) bf_x[m] <= x[m];
+      bf_pipe[0] = bf_next;
+      bf_next++;
+    end
+  end
+
+  task automatic report_bfly();
+    $display("butterfly: %0d of %0d vectors checked bit for bit, %0d differ", bf_checked,
+             BFLY_VECTORS, bf_mismatch);
+    if (bf_checked != BFLY_VECTORS || bf_mismatch != 0) errors++;
   endtask
 
   initial begin
