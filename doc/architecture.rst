@@ -136,9 +136,8 @@ order, keeps its symbols in a ring of two single-port banks of 2,048 words.
 A symbol takes the next free words of the ring, half of its elements in each
 bank. The bank of an element is the parity of address bits 0, 5 and 6, so
 that the digit-reversed reads of the output stage, like the reads and writes of
-the other stages, change bank every few elements. Writes wait in a 16-entry queue per bank and enter the bank
-in a cycle in which the reader leaves it free. A stage reads a symbol once all
-of its elements are in the banks and no earlier than 1,200 cycles after its
+the other stages, change bank every few elements. A stage reads a symbol once
+all of its elements are in the banks and no earlier than 1,200 cycles after its
 first element arrived. Every symbol therefore spends at least 8,400 cycles in
 the unit whatever its size, and symbols leave with the spacing they arrived
 with, so a change of M between jobs leaves no idle output. The ring holds the
@@ -146,11 +145,59 @@ symbol being read, 1,200 cycles of later symbols and a 1,200-element symbol
 being written. A symbol waits at the input of a stage only while the words it
 needs are still taken or 128 symbols already wait there.
 
+Writes wait in a 16-entry queue per bank and enter the bank in a cycle in which
+no read uses it. A read that is held by a stall further down does not block its
+bank. The last word of a symbol in each bank carries the end flag that makes the
+symbol readable. Only a symbol cut short by a kill at the input closes its
+other bank with a separate end marker, because a marker in every symbol would
+take one free bank cycle per symbol from a queue that is fully loaded at full
+rate. A queue takes at most one write per cycle, and every free bank cycle
+drains it, so its backlog exceeds the largest bank imbalance of a run of
+written addresses plus that of a run of read addresses by at most one. Every
+symbol is balanced over the two banks, so these imbalances hold for any mix of
+sizes, gaps and stalls. The radix orders of the 34 sizes give the bounds below,
+and the queues are asserted never to exceed 12 entries.
+
+.. list-table:: Write queue depth (``make unit T=idft``)
+   :header-rows: 1
+
+   * - Buffer
+     - Stage 0
+     - Stage 1
+     - Stage 2
+     - Stage 3
+     - Stage 4
+     - Stage 5
+     - Output
+   * - Bound
+     - 6
+     - 10
+     - 10
+     - 8
+     - 7
+     - 5
+     - 12
+   * - Peak in the unit test
+     - 6
+     - 7
+     - 8
+     - 7
+     - 5
+     - 4
+     - 11
+
+The unit test prints the peak per M while a buffer writes and reads symbols of
+one size. The largest is 11 entries, in the output buffer at M = 40.
+
 The settings of each symbol wait in a 1,024-entry RAM from its last input
-element to its last output element. A kill advances an epoch counter of the
-slot, and a symbol whose stored epoch no longer matches is dropped at the
-output, so the queue is never searched. A count of live symbols per slot
-drives the busy bitmap.
+element to its last output element. A kill advances an 11-bit epoch counter of
+the slot when the slot has live symbols queued, and a symbol whose stored epoch
+no longer matches is dropped at the output, so the queue is never searched.
+Each advance needs a live symbol queued after the previous one, and symbols
+queued after a symbol leave after it. At most 1,028 advances therefore pass
+while one symbol is queued, which is fewer than the 2,048 epoch values, so a
+killed symbol can never match again. A count of live symbols per slot drives
+the busy bitmap.
 
 The size-step case of ``make unit T=idft`` drives jobs of three symbols back to
 back at full rate with M = 1, 1, 100, 100, 1, 2, 50, 4, 75, 96, 96, 3, 60, 100,

@@ -20,7 +20,7 @@ module mh_idft
   localparam int META_PTR_W = $clog2(META_DEPTH);
   localparam int NEAR_DEPTH = 4;
   // A kill advances the epoch of a slot only when a live symbol of the slot was queued since
-  // the last advance. Symbols queued after a symbol leave after it, so fewer than
+  // the last advance. Symbols queued after a symbol leave after it, so at most
   // META_DEPTH + NEAR_DEPTH advances pass while one symbol is queued, and its epoch value
   // cannot come back before it leaves.
   localparam int EPOCH_W = META_PTR_W + 1;

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Random transform-precoded symbols for the IDFT testbench, with scipy.fft expectations, the
-exact twiddle factors of every stage size and the rounded ideal butterfly coefficients."""
+exact twiddle factors of every stage size, the rounded ideal butterfly coefficients and the
+mean error that the rounding of ties gives per M."""
 import math
 import os
 import sys
@@ -80,6 +81,28 @@ def write_bfly_coefficients(path):
                 f.write(f"{r} {i} {c} {s}\n")
 
 
+def tie_bias(m):
+    """Mean output error that rounding half up gives where a butterfly halves a sum of integers.
+
+    A halved sum drops one bit, which is 1 for half of the values, so the rounding adds a quarter
+    of a data LSB on average: on every output of a radix-2 or radix-4 stage, on the first output
+    of a radix-3 or radix-5 stage. The mean of the final outputs sees the error of a stage halved
+    by every later stage, and one data LSB is 2^a / (8 sqrt(12 M)) output LSB for a active
+    stages with three guard bits.
+    """
+    r = radix_order(12 * m)
+    a = len(r)
+    per_stage = [0.25 if x in (2, 4) else 0.25 / x for x in r]
+    bias = sum(b * 2.0 ** -(a - 1 - s) for s, b in enumerate(per_stage))
+    return bias * 2**a / (8 * math.sqrt(12 * m))
+
+
+def write_bias(path):
+    with open(path, "w") as f:
+        for m in legal_m():
+            f.write(f"{m} {tie_bias(m):.6f}\n")
+
+
 def qam(rng, qm, n):
     levels = 2 ** (qm // 2)
     norm = {2: np.sqrt(2), 4: np.sqrt(10), 6: np.sqrt(42), 8: np.sqrt(170)}[qm]
@@ -115,6 +138,7 @@ def main(out_dir):
     jobs += epoch_jobs
     write_twiddles(os.path.join(out_dir, "idft_twiddle.txt"))
     write_bfly_coefficients(os.path.join(out_dir, "idft_bfly_coef.txt"))
+    write_bias(os.path.join(out_dir, "idft_bias.txt"))
     with open(os.path.join(out_dir, "idft_in.txt"), "w") as fin, open(
         os.path.join(out_dir, "idft_exp.txt"), "w"
     ) as fexp:

@@ -24,10 +24,9 @@ module tb_idft;
   // output rounding (1/2). Any rounding to nearest keeps its mean error within half an LSB.
   localparam real TW_MAX_ERR = 1.1;
   localparam real TW_MEAN_ERR = 0.5;
-  // Ties of the halving butterflies round up, a quarter of a data LSB on average. The output
-  // gain, at most 0.21 LSB per data LSB, and the halving of every later stage keep the sum over
-  // the stages under 2 * 1/4 * 0.21 < 1/8 LSB.
-  localparam real MEAN_ERR_LSB = 0.125;
+  // the mean signed error of an M lies between 0 and the tie bias of gen.py, as ties round up,
+  // give or take this margin for the spread of the mean
+  localparam real MEAN_ERR_MARGIN = 0.03125;
   localparam int BFLY_VECTORS = 20000;
   localparam int BFLY_LAT = 5;
 
@@ -275,6 +274,28 @@ module tb_idft;
   real bias_m_re[101];
   real bias_m_im[101];
   int bias_m_count[101];
+  real bias_expect[101];
+  int bias_loaded = 0;
+
+  initial begin
+    int  fd;
+    int  m;
+    real b;
+    fd = $fopen("idft_bias.txt", "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: tie bias file missing");
+      $finish;
+    end
+    while ($fscanf(
+        fd, "%d %f", m, b
+    ) == 2) begin
+      if (m >= 1 && m <= 100) begin
+        bias_expect[m] = b;
+        bias_loaded++;
+      end
+    end
+    $fclose(fd);
+  end
   real min_snr = 1000.0;
   real sig_energy;
   real err_energy;
@@ -513,32 +534,30 @@ module tb_idft;
   task automatic report_bias();
     real mean_re;
     real mean_im;
-    real worst;
-    int  worst_m;
-    worst   = 0.0;
-    worst_m = 0;
-    $display("mean signed error per M (re, im) in LSB, bound %f:", MEAN_ERR_LSB);
+    real low;
+    real high;
+    int  outside;
+    int  sizes;
+    outside = 0;
+    sizes = 0;
+    low = -MEAN_ERR_MARGIN;
+    $display("mean signed error per M (re, im, tie bias) in LSB, margin %f:", MEAN_ERR_MARGIN);
     for (int m = 1; m <= 100; m++) begin
       if (bias_m_count[m] == 0) continue;
+      sizes++;
       mean_re = bias_m_re[m] / bias_m_count[m];
       mean_im = bias_m_im[m] / bias_m_count[m];
-      $display("  M=%3d %9.5f %9.5f  (%0d samples)", m, mean_re, mean_im, bias_m_count[m]);
-      if (abs_real(mean_re) > worst || abs_real(mean_im) > worst) begin
-        worst   = (abs_real(mean_re) > abs_real(mean_im)) ? abs_real(mean_re) : abs_real(mean_im);
-        worst_m = m;
+      high = bias_expect[m] + MEAN_ERR_MARGIN;
+      $display("  M=%3d %9.5f %9.5f %9.5f  (%0d samples)", m, mean_re, mean_im, bias_expect[m],
+               bias_m_count[m]);
+      if (mean_re < low || mean_re > high || mean_im < low || mean_im > high) begin
+        outside++;
+        $display("ERROR: M=%0d mean signed error outside %f to %f", m, low, high);
       end
     end
-    $display(
-        "mean signed error over %0d samples: re %f im %f LSB, largest per M %f at M=%0d (bound %f)",
-        bias_count, bias_re / bias_count, bias_im / bias_count, worst, worst_m, MEAN_ERR_LSB);
-    if (worst > MEAN_ERR_LSB || abs_real(
-            bias_re / bias_count
-        ) > MEAN_ERR_LSB || abs_real(
-            bias_im / bias_count
-        ) > MEAN_ERR_LSB) begin
-      errors++;
-      $display("ERROR: mean signed error above its bound");
-    end
+    $display("mean signed error over %0d samples: re %f im %f LSB, %0d of %0d sizes outside",
+             bias_count, bias_re / bias_count, bias_im / bias_count, outside, sizes);
+    if (outside != 0 || bias_loaded != 34 || sizes != 34) errors++;
   endtask
 
   task automatic finish();
@@ -612,6 +631,12 @@ module tb_idft;
     line = "write queue peak depth over the whole run:";
     for (int k = 0; k < BUFFERS; k++) line = {line, $sformatf(" %0d", q_peak[k])};
     $display("%s", line);
+    for (int k = 0; k < BUFFERS; k++) begin
+      if (q_peak[k] >= IDFT_QUEUE_DEPTH) begin
+        errors++;
+        $display("ERROR: write queue of buffer %0d full, its writer was held", k);
+      end
+    end
   endtask
 
   // twiddle unit against the rounded ideal cos and sin of every phase of every stage size
