@@ -145,18 +145,20 @@ symbol being read, 1,200 cycles of later symbols and a 1,200-element symbol
 being written. A symbol waits at the input of a stage only while the words it
 needs are still taken or 128 symbols already wait there.
 
-Writes wait in a 16-entry queue per bank and enter the bank in a cycle in which
+Writes wait in a 13-entry queue per bank and enter the bank in a cycle in which
 no read uses it. A read that is held by a stall further down does not block its
 bank. The last word of a symbol in each bank carries the end flag that makes the
 symbol readable. Only a symbol cut short by a kill at the input closes its
 other bank with a separate end marker, because a marker in every symbol would
 take one free bank cycle per symbol from a queue that is fully loaded at full
-rate. A queue takes at most one write per cycle, and every free bank cycle
-drains it, so its backlog exceeds the largest bank imbalance of a run of
-written addresses plus that of a run of read addresses by at most one. Every
-symbol is balanced over the two banks, so these imbalances hold for any mix of
-sizes, gaps and stalls. The radix orders of the 34 sizes give the bounds below,
-and the queues are asserted never to exceed 12 entries.
+rate. A queue takes at most one write per cycle and drains in every cycle in
+which its bank is free. Its backlog is therefore at most one more than the
+largest imbalance (words in its bank less half the run length) of a run of
+written addresses, plus that of a run of read addresses. Every symbol is
+balanced over the two banks, so a run over several symbols is no worse than the
+end of one symbol followed by the start of another, whatever the mix of sizes,
+gaps and stalls. The radix orders of the 34 sizes give the bounds below. The
+queues hold 13 entries and are asserted never to exceed 12.
 
 .. list-table:: Write queue depth (``make unit T=idft``)
    :header-rows: 1

@@ -316,21 +316,23 @@ module mh_idft
   // queued live symbols per slot and epoch
   int held[N_JOB_SLOTS][2**EPOCH_W];
   logic epoch_clash;
+  logic held_push;
+  logic held_pop;
 
-  initial begin
-    for (int i = 0; i < N_JOB_SLOTS; i++) begin
-      for (int e = 0; e < 2 ** EPOCH_W; e++) held[i][e] = 0;
-    end
-  end
+  assign held_push = meta_push && !push_dead;
+  assign held_pop  = meta_pop && !head_entry.dead;
 
-  always @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < N_JOB_SLOTS; i++) begin
-        for (int e = 0; e < 2 ** EPOCH_W; e++) held[i][e] = 0;
+        for (int e = 0; e < 2 ** EPOCH_W; e++) held[i][e] <= 0;
       end
-    end else begin
-      if (meta_push && !push_dead) held[meta_in.slot][push_entry.epoch]++;
-      if (meta_pop && !head_entry.dead) held[meta_head.slot][head_entry.epoch]--;
+    end else if (!(held_push && held_pop && meta_in.slot == meta_head.slot &&
+                   push_entry.epoch == head_entry.epoch)) begin
+      if (held_push)
+        held[meta_in.slot][push_entry.epoch] <= held[meta_in.slot][push_entry.epoch] + 1;
+      if (held_pop)
+        held[meta_head.slot][head_entry.epoch] <= held[meta_head.slot][head_entry.epoch] - 1;
     end
   end
 

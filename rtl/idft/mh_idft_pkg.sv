@@ -17,7 +17,7 @@ package mh_idft_pkg;
   localparam logic [IDFT_ADDR_W-1:0] IDFT_BANK_MASK = 11'h061;
   localparam int IDFT_DELAY = IDFT_N_MAX;
   localparam int IDFT_TIME_W = 14;
-  localparam int IDFT_QUEUE_DEPTH = 16;
+  localparam int IDFT_QUEUE_DEPTH = 13;
   // largest write queue backlog for any traffic, from the bank balance of the address orders
   localparam int IDFT_QUEUE_BOUND = 12;
   localparam int IDFT_DESC_DEPTH = 128;
