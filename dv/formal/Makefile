@@ -6,14 +6,16 @@ BUILD := ../../build/formal
 # the eight-process package sits where mh_harq_table.sby names it, whatever BUILD is
 SMALL_PKG := ../../build/formal/mh_pkg_small.sv
 SLOTS4_PKG := ../../build/formal/mh_pkg_slots4.sv
+LOCK_PKG := ../../build/formal/mh_pkg_lock.sv
+ROOT := $(abspath ../..)
 RTL := ../../rtl
 VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
-.PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc sim sim_bus sim_harq_table lint \
-  clean
+.PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
+  ctl_bound_broken sim sim_bus sim_harq_table lint clean
 
-all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc
+all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -34,6 +36,50 @@ ctl_cpl_ring2:
 
 ctl_enc: $(SLOTS4_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_enc mh_ctl_enc.sby
+
+ctl_lock: $(LOCK_PKG)
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_lock mh_ctl_lock.sby prove
+
+ctl_bound: $(LOCK_PKG)
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby prove
+
+# deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
+# counterexample (sby status FAIL, return code 2); a pass, an error or an undecided run stops make
+BROKEN := $(abspath $(BUILD))/broken
+
+# a killed job leaves the finish stage without waiting for its release
+ctl_lock_broken: $(LOCK_PKG)
+	@mkdir -p $(BROKEN)
+	sed 's/B_REL:   if (rec_r.encode || i_rel_ready)/B_REL:   if (rec_r.encode || killed_r || i_rel_ready)/' \
+	  $(RTL)/ctl/mh_ctl_finish.sv > $(BROKEN)/mh_ctl_finish.sv
+	! cmp -s $(RTL)/ctl/mh_ctl_finish.sv $(BROKEN)/mh_ctl_finish.sv
+	sed -e 's#\.\./\.\./rtl/ctl/mh_ctl_finish.sv#$(BROKEN)/mh_ctl_finish.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
+	  -e 's#^mh_ram_sp.sv#$(CURDIR)/mh_ram_sp.sv#' -e 's#^mh_ctl_lock_formal.sv#$(CURDIR)/mh_ctl_lock_formal.sv#' \
+	  mh_ctl_lock.sby > $(BROKEN)/mh_ctl_lock_broken.sby
+	grep -q 'broken/mh_ctl_finish.sv' $(BROKEN)/mh_ctl_lock_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/mh_ctl_lock $(BROKEN)/mh_ctl_lock_broken.sby bmc; \
+	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_lock_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+
+# the last dispatched slot stays locked, so its pending kill waits for the next dispatch
+ctl_bound_broken: $(LOCK_PKG)
+	@mkdir -p $(BROKEN)
+	sed 's/if (dsp_state_r inside {D_READ, D_DATA, D_SEND}) lock\[dsp_slot_r\]/if (dsp_state_r != D_EVENT) lock[dsp_slot_r]/' \
+	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/mh_ctl.sv
+	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/mh_ctl.sv
+	sed -e 's#\.\./\.\./rtl/ctl/mh_ctl.sv#$(BROKEN)/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
+	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' \
+	  mh_ctl_bound.sby > $(BROKEN)/mh_ctl_bound_broken.sby
+	grep -q 'broken/mh_ctl.sv' $(BROKEN)/mh_ctl_bound_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/mh_ctl_bound $(BROKEN)/mh_ctl_bound_broken.sby bmc; \
+	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_bound_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+
+# two job slots and four processes for the lock and bound proofs
+$(LOCK_PKG): $(RTL)/common/mh_pkg.sv
+	@mkdir -p $(dir $(LOCK_PKG))
+	sed -e 's/N_JOB_SLOTS = 64;/N_JOB_SLOTS = 2;/' -e 's/SLOT_W = 6;/SLOT_W = 1;/' \
+	  -e 's/N_PROCESSES = 2048;/N_PROCESSES = 4;/' -e 's/PROC_W = 11;/PROC_W = 2;/' $< > $@
+	@grep -q 'N_JOB_SLOTS = 2;' $@ && grep -q 'SLOT_W = 1;' $@ && grep -q 'N_PROCESSES = 4;' $@ \
+	  && grep -q 'PROC_W = 2;' $@
 
 # table of eight processes for the runs from reset
 $(SMALL_PKG): $(RTL)/common/mh_pkg.sv

@@ -915,6 +915,57 @@ module mh_ctl
       i_enc_done_valid |-> i_enc_done.status inside {ST_OK, ST_INPUT_ERROR, ST_OUTPUT_ERROR});
   a_no_kill_in_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_pick_valid |-> !lock[kill_pick]);
+
+  // process held by each slot, from grants and accepted releases
+  logic [N-1:0] sva_hold_r;
+  logic [N-1:0] sva_released_r;
+  logic [N-1:0][PROC_W-1:0] sva_proc_r;
+  logic [PROC_W-1:0] sva_acq_proc_r;
+  logic sva_granted;
+  logic sva_grant_shared;
+  logic [N-1:0] sva_live;
+
+  assign sva_granted = i_acq_rsp_valid && (i_acq_rsp.result == ACQ_GRANTED);
+  assign sva_live = occ_r & ~enc_r & ~sva_released_r;
+
+  always_comb begin
+    sva_grant_shared = 1'b0;
+    for (int s = 0; s < N; s++) begin
+      if (sva_hold_r[s] && (sva_proc_r[s] == sva_acq_proc_r)) sva_grant_shared = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_acq_valid && i_acq_ready) sva_acq_proc_r <= o_acq.harq_proc;
+    if (!i_rst_n) begin
+      sva_hold_r <= '0;
+      sva_released_r <= '0;
+    end else begin
+      if (o_rel_valid && i_rel_ready) begin
+        sva_hold_r[o_rel.slot] <= 1'b0;
+        sva_released_r[o_rel.slot] <= 1'b1;
+      end
+      if (sva_granted) begin
+        sva_hold_r[i_acq_rsp.slot] <= 1'b1;
+        sva_proc_r[i_acq_rsp.slot] <= sva_acq_proc_r;
+      end
+      if (admit_valid) sva_released_r[admit_slot] <= 1'b0;
+    end
+  end
+
+  // a process has one owner job, which holds it from admission to its release, and every exit
+  // releases it before the completion is queued
+  a_grant_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_granted |-> !sva_grant_shared);
+  a_release_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rel_valid && i_rel_ready |-> sva_hold_r[o_rel.slot]
+      && (o_rel.harq_proc == sva_proc_r[o_rel.slot]));
+  a_live_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sva_live & ~sva_hold_r) == '0);
+  a_free_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bld_free |-> !sva_hold_r[bld_free_slot]);
+
   if (!ENABLE_ENC) begin : g_no_encoder
     a_no_encode_job :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_enc_job_valid && !i_enc_done_valid);

@@ -338,6 +338,9 @@ module mh_harq_table
       i_mark_valid |-> mark_push_ready && mark_count < 3'd4);
   a_port_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && s2_valid_r));
+  a_release_unlocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && (s1_op_r.op == OP_RELEASE) && rel_ok |=> s2_valid_r && !s2_entry_r.owned);
   a_owner_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && s1_op_r.op == OP_ACQUIRE && acq_rsp.result == ACQ_GRANTED |->
