@@ -15,7 +15,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
   ctl_bound_broken sim sim_bus sim_harq_table lint clean
 
-all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken
+all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
+  ctl_bound_broken
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -41,7 +42,7 @@ ctl_lock: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_lock mh_ctl_lock.sby prove
 
 ctl_bound: $(LOCK_PKG)
-	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby prove
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby sweep pick finish
 
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
 # counterexample (sby status FAIL, return code 2); a pass, an error or an undecided run stops make

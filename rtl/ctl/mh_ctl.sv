@@ -966,6 +966,56 @@ module mh_ctl
   a_free_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bld_free |-> !sva_hold_r[bld_free_slot]);
 
+  // cycles of each stage of an ended job that mh_ctl spends itself: late without a kill request,
+  // kill requested, in the completion builder; waits on the units, the process table and a full
+  // completion queue are not counted
+  logic [N-1:0][TIME_W-1:0] sva_deadline_r;
+  logic [N-1:0][2:0] sva_stage;
+  logic [N-1:0][2:0][7:0] sva_stage_age_r;
+  logic sva_build_wait;
+
+  always_comb begin
+    for (int s = 0; s < N; s++) begin
+      logic [TIME_W-1:0] past;
+      past = i_time - sva_deadline_r[s];
+      sva_stage[s][0] = occ_r[s] && (past != '0) && !past[TIME_W-1] && !pend_r[s] && !killed_r[s]
+          && !res_r[s];
+      sva_stage[s][1] = occ_r[s] && pend_r[s];
+      sva_stage[s][2] = occ_r[s] && cmpl_r[s];
+    end
+    sva_build_wait = (o_rel_valid && !i_rel_ready) || (cq_in_valid && !cq_in_ready);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (admit_valid) sva_deadline_r[admit_slot] <= admit_deadline;
+    if (!i_rst_n) begin
+      sva_stage_age_r <= '0;
+    end else begin
+      for (int s = 0; s < N; s++) begin
+        logic hand_wait;
+        hand_wait = (dsp_slot_r == SLOT_W'(s))
+            && ((o_fe_job_valid && !i_fe_job_ready) || (o_be_job_valid && !i_be_job_ready));
+        if (!sva_stage[s][0]) sva_stage_age_r[s][0] <= '0;
+        else if (sva_stage_age_r[s][0] != '1) sva_stage_age_r[s][0] <= sva_stage_age_r[s][0] + 1'b1;
+        if (!sva_stage[s][1]) sva_stage_age_r[s][1] <= '0;
+        else if (!hand_wait && (sva_stage_age_r[s][1] != '1))
+          sva_stage_age_r[s][1] <= sva_stage_age_r[s][1] + 1'b1;
+        if (!sva_stage[s][2]) sva_stage_age_r[s][2] <= '0;
+        else if (!sva_build_wait && (sva_stage_age_r[s][2] != '1))
+          sva_stage_age_r[s][2] <= sva_stage_age_r[s][2] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < N; s++) begin : g_stage_bounds
+    a_sweep_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][0]) <= N + 1);
+    a_kill_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][1]) <= N + 4);
+    a_build_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_stage_age_r[s][2] <= 8'd7);
+  end
+
   if (!ENABLE_ENC) begin : g_no_encoder
     a_no_encode_job :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_enc_job_valid && !i_enc_done_valid);

@@ -1,0 +1,516 @@
+module mh_ctl_bound_formal
+  import mh_pkg::*;
+  import mh_ctl_pkg::*;
+#(
+    // answer bounds assumed for the units and the process table, in cycles
+    parameter int HAND_BOUND = 1,
+    parameter int BUSY_BOUND = 1,
+    parameter int REL_BOUND = 1,
+    // stage bounds in cycles that mh_ctl spends itself
+    parameter int SWEEP_BOUND = 3,
+    parameter int PICK_BOUND = 6,
+    parameter int FINISH_BOUND = 7,
+    localparam int N = N_JOB_SLOTS,
+    localparam int AGE_W = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                                 i_enable,
+    input logic                                 i_resume,
+    input logic [       TIME_W-1:0]             i_time,
+    input logic [   AXI_ADDR_W-1:0]             i_desc_base,
+    input logic [   RING_IDX_W-1:0]             i_desc_prod,
+    input logic [   AXI_ADDR_W-1:0]             i_cpl_base,
+    input logic [   RING_IDX_W-1:0]             i_cpl_cons,
+    input logic [   N_CARRIERS-1:0]             i_car_enable,
+    input logic [   N_CARRIERS-1:0]             i_car_abort,
+    input logic                                 i_harq_init_done,
+    input logic                                 i_rrec_init_done,
+
+    input logic                  i_ar_ready,
+    input logic                  i_r_valid,
+    input logic [AXI_DATA_W-1:0] i_r_data,
+    input logic [           1:0] i_r_resp,
+    input logic                  i_aw_ready,
+    input logic                  i_w_ready,
+    input logic                  i_b_valid,
+    input logic [           1:0] i_b_resp,
+
+    input logic                i_seg_ready,
+    input logic                i_seg_rsp_valid,
+    input logic                i_seg_legal,
+    input seg_t                i_seg,
+    input logic                i_acq_ready,
+    input logic                i_acq_rsp_valid,
+    input harq_acq_rsp_t       i_acq_rsp,
+    input logic                i_rel_ready,
+    input logic                i_flags_valid,
+    input harq_flags_t         i_flags,
+    input logic                i_sf_bad_valid,
+    input logic [   CAR_W-1:0] i_sf_bad_carrier,
+    input logic [    SF_W-1:0] i_sf_bad_subframe,
+    input logic                i_sf_valid,
+    input sf_event_t           i_sf,
+    input logic [N_CARRIERS-1:0][SF_W-1:0] i_newest_sf,
+    input logic [N_CARRIERS-1:0] i_newest_sf_valid,
+    input logic                i_fe_job_ready,
+    input logic                i_est_valid,
+    input est_t                i_est,
+    input logic                i_late_valid,
+    input logic [  SLOT_W-1:0] i_late_slot,
+    input logic                i_be_job_ready,
+    input logic                i_parity_err_valid,
+    input logic [  SLOT_W-1:0] i_parity_err_slot,
+    input logic                i_err_valid,
+    input logic [  SLOT_W-1:0] i_err_slot,
+    input kill_reason_e        i_err_reason,
+    input logic                i_res_valid,
+    input job_result_t         i_res,
+    input logic                i_enc_job_ready,
+    input logic                i_enc_done_valid,
+    input enc_done_t           i_enc_done,
+    input logic [N-1:0]        i_busy
+);
+
+  // four-entry rings
+  localparam logic [RING_SIZE_W-1:0] RING_N = RING_SIZE_W'(2);
+
+  // the HARQ window only decides legality, which the segmentation and acquire answers leave
+  // free, so it is fixed to keep its multiplier out of the solver
+  localparam logic [HARQ_STRIDE_W-1:0] HARQ_STRIDE = HARQ_STRIDE_W'(32'h0008_0000);
+  localparam logic [HARQ_SIZE_W-1:0] HARQ_SIZE = HARQ_SIZE_W'(32'h0040_0000);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // outputs that carry no part of the bound
+  logic [RING_IDX_W-1:0] o_desc_cons;
+  logic [RING_IDX_W-1:0] o_cpl_prod;
+  logic o_init_done;
+  logic o_cpl_halted;
+  logic o_idle;
+  logic [N_IRQ-1:0] o_irq_cause;
+  logic o_stat_job;
+  logic o_stat_crc_fail;
+  logic o_stat_killed;
+  logic [SLOT_W:0] o_slots_used;
+  logic [2:0] o_cpl_queued;
+  logic o_ar_valid;
+  logic [AXI_ADDR_W-1:0] o_ar_addr;
+  logic [7:0] o_ar_len;
+  logic [REQ_ID_W-1:0] o_ar_id;
+  logic o_aw_valid;
+  logic [AXI_ADDR_W-1:0] o_aw_addr;
+  logic [7:0] o_aw_len;
+  logic [REQ_ID_W-1:0] o_aw_id;
+  logic o_w_valid;
+  logic [AXI_DATA_W-1:0] o_w_data;
+  logic [AXI_STRB_W-1:0] o_w_strb;
+  logic o_w_last;
+  logic o_seg_valid;
+  logic [TB_W-1:0] o_seg_tb_size;
+  mod_e o_seg_modulation;
+  logic [RB_W-1:0] o_seg_num_rb;
+  logic o_acq_valid;
+  harq_acq_t o_acq;
+  logic o_rel_valid;
+  harq_rel_t o_rel;
+  logic o_fe_job_valid;
+  fe_job_t o_fe_job;
+  logic o_be_job_valid;
+  be_job_t o_be_job;
+  logic o_enc_job_valid;
+  enc_job_t o_enc_job;
+  logic o_kill_valid;
+  logic [SLOT_W-1:0] o_kill_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mh_ctl dut (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_enable(i_enable),
+      .i_resume(i_resume),
+      .i_time(i_time),
+      .i_desc_base(i_desc_base),
+      .i_desc_size(RING_N),
+      .i_desc_prod(i_desc_prod),
+      .o_desc_cons(o_desc_cons),
+      .i_cpl_base(i_cpl_base),
+      .i_cpl_size(RING_N),
+      .i_cpl_cons(i_cpl_cons),
+      .o_cpl_prod(o_cpl_prod),
+      .o_init_done(o_init_done),
+      .o_cpl_halted(o_cpl_halted),
+      .o_idle(o_idle),
+      .i_car_enable(i_car_enable),
+      .i_car_abort(i_car_abort),
+      .i_harq_stride(HARQ_STRIDE),
+      .i_harq_size(HARQ_SIZE),
+      .i_seed('0),
+      .o_irq_cause(o_irq_cause),
+      .o_stat_job(o_stat_job),
+      .o_stat_crc_fail(o_stat_crc_fail),
+      .o_stat_killed(o_stat_killed),
+      .o_slots_used(o_slots_used),
+      .o_cpl_queued(o_cpl_queued),
+      .i_harq_init_done(i_harq_init_done),
+      .i_rrec_init_done(i_rrec_init_done),
+      .o_ar_valid(o_ar_valid),
+      .i_ar_ready(i_ar_ready),
+      .o_ar_addr(o_ar_addr),
+      .o_ar_len(o_ar_len),
+      .o_ar_id(o_ar_id),
+      .i_r_valid(i_r_valid),
+      .i_r_data(i_r_data),
+      .i_r_resp(i_r_resp),
+      .i_r_last(1'b1),
+      .i_r_id('0),
+      .o_aw_valid(o_aw_valid),
+      .i_aw_ready(i_aw_ready),
+      .o_aw_addr(o_aw_addr),
+      .o_aw_len(o_aw_len),
+      .o_aw_id(o_aw_id),
+      .o_w_valid(o_w_valid),
+      .i_w_ready(i_w_ready),
+      .o_w_data(o_w_data),
+      .o_w_strb(o_w_strb),
+      .o_w_last(o_w_last),
+      .i_b_valid(i_b_valid),
+      .i_b_resp(i_b_resp),
+      .i_b_id('0),
+      .o_seg_valid(o_seg_valid),
+      .i_seg_ready(i_seg_ready),
+      .o_seg_tb_size(o_seg_tb_size),
+      .o_seg_modulation(o_seg_modulation),
+      .o_seg_num_rb(o_seg_num_rb),
+      .i_seg_rsp_valid(i_seg_rsp_valid),
+      .i_seg_legal(i_seg_legal),
+      .i_seg(i_seg),
+      .o_acq_valid(o_acq_valid),
+      .i_acq_ready(i_acq_ready),
+      .o_acq(o_acq),
+      .i_acq_rsp_valid(i_acq_rsp_valid),
+      .i_acq_rsp(i_acq_rsp),
+      .o_rel_valid(o_rel_valid),
+      .i_rel_ready(i_rel_ready),
+      .o_rel(o_rel),
+      .i_flags_valid(i_flags_valid),
+      .i_flags(i_flags),
+      .i_sf_bad_valid(i_sf_bad_valid),
+      .i_sf_bad_carrier(i_sf_bad_carrier),
+      .i_sf_bad_subframe(i_sf_bad_subframe),
+      .i_sf_valid(i_sf_valid),
+      .i_sf(i_sf),
+      .i_newest_sf(i_newest_sf),
+      .i_newest_sf_valid(i_newest_sf_valid),
+      .o_fe_job_valid(o_fe_job_valid),
+      .i_fe_job_ready(i_fe_job_ready),
+      .o_fe_job(o_fe_job),
+      .i_est_valid(i_est_valid),
+      .i_est(i_est),
+      .i_late_valid(i_late_valid),
+      .i_late_slot(i_late_slot),
+      .o_be_job_valid(o_be_job_valid),
+      .i_be_job_ready(i_be_job_ready),
+      .o_be_job(o_be_job),
+      .i_parity_err_valid(i_parity_err_valid),
+      .i_parity_err_slot(i_parity_err_slot),
+      .i_err_valid(i_err_valid),
+      .i_err_slot(i_err_slot),
+      .i_err_reason(i_err_reason),
+      .i_res_valid(i_res_valid),
+      .i_res(i_res),
+      .o_enc_job_valid(o_enc_job_valid),
+      .i_enc_job_ready(i_enc_job_ready),
+      .o_enc_job(o_enc_job),
+      .i_enc_done_valid(i_enc_done_valid),
+      .i_enc_done(i_enc_done),
+      .o_kill_valid(o_kill_valid),
+      .o_kill_slot(o_kill_slot),
+      .i_busy(i_busy)
+  );
+
+  // environment state: outstanding requests and how long each side has waited
+  logic [2:0] reads_r;
+  logic seg_wait_r;
+  logic acq_wait_r;
+  logic [SLOT_W-1:0] acq_slot_r;
+  logic [2:0] writes_r;
+  logic [AGE_W-1:0] fe_wait_r;
+  logic [AGE_W-1:0] be_wait_r;
+  logic [AGE_W-1:0] enc_wait_r;
+  logic [AGE_W-1:0] rel_wait_r;
+  logic [N-1:0][AGE_W-1:0] busy_age_r;
+  logic [N-1:0] answered_r;
+
+  function automatic logic [AGE_W-1:0] wait_next(input logic [AGE_W-1:0] count,
+                                                 input logic waiting);
+    if (!waiting) return '0;
+    return (count == '1) ? count : count + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_r <= '0;
+      seg_wait_r <= 1'b0;
+      acq_wait_r <= 1'b0;
+      acq_slot_r <= '0;
+      writes_r <= '0;
+      fe_wait_r <= '0;
+      be_wait_r <= '0;
+      enc_wait_r <= '0;
+      rel_wait_r <= '0;
+    end else begin
+      reads_r <= reads_r + 3'(o_ar_valid && i_ar_ready) - 3'(i_r_valid);
+      if (o_seg_valid && i_seg_ready) seg_wait_r <= 1'b1;
+      else if (i_seg_rsp_valid) seg_wait_r <= 1'b0;
+      if (o_acq_valid && i_acq_ready) begin
+        acq_wait_r <= 1'b1;
+        acq_slot_r <= o_acq.slot;
+      end else if (i_acq_rsp_valid) begin
+        acq_wait_r <= 1'b0;
+      end
+      writes_r <= writes_r + 3'(o_w_valid && i_w_ready) - 3'(i_b_valid);
+      fe_wait_r <= wait_next(fe_wait_r, o_fe_job_valid && !i_fe_job_ready);
+      be_wait_r <= wait_next(be_wait_r, o_be_job_valid && !i_be_job_ready);
+      enc_wait_r <= wait_next(enc_wait_r, o_enc_job_valid && !i_enc_job_ready);
+      rel_wait_r <= wait_next(rel_wait_r, o_rel_valid && !i_rel_ready);
+    end
+  end
+
+  // a unit holds a slot for at most BUSY_BOUND cycles after the kill is sent or the result or
+  // encoder end is reported
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answered_r <= '0;
+      busy_age_r <= '0;
+    end else begin
+      for (int s = 0; s < N; s++) begin
+        logic answer;
+        answer = (o_kill_valid && (o_kill_slot == SLOT_W'(s)))
+            || (i_res_valid && (i_res.slot == SLOT_W'(s)))
+            || (i_enc_done_valid && (i_enc_done.slot == SLOT_W'(s)));
+        if (dut.admit_valid && (dut.admit_slot == SLOT_W'(s))) begin
+          answered_r[s] <= 1'b0;
+          busy_age_r[s] <= '0;
+        end else if (answer || answered_r[s]) begin
+          answered_r[s] <= 1'b1;
+          busy_age_r[s] <= wait_next(busy_age_r[s], 1'b1);
+        end
+      end
+    end
+  end
+
+  // deadline of each slot as admitted
+  logic [N-1:0][TIME_W-1:0] deadline_r;
+  logic [N-1:0] late;
+
+  always_comb begin
+    for (int s = 0; s < N; s++) begin
+      logic [TIME_W-1:0] past;
+      past = i_time - deadline_r[s];
+      late[s] = (past != '0) && !past[TIME_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dut.admit_valid) deadline_r[dut.admit_slot] <= dut.admit_deadline;
+  end
+
+  // stages of an ended job, each timed on its own: late without a kill request, kill requested,
+  // in the completion builder
+  logic [N-1:0][2:0] stage;
+  logic [N-1:0][2:0][AGE_W-1:0] stage_age_r;
+
+  always_comb begin
+    for (int s = 0; s < N; s++) begin
+      stage[s][0] = dut.occ_r[s] && late[s] && !dut.pend_r[s] && !dut.killed_r[s] && !dut.res_r[s];
+      stage[s][1] = dut.occ_r[s] && dut.pend_r[s];
+      stage[s][2] = dut.occ_r[s] && dut.cmpl_r[s];
+    end
+  end
+
+  // waits on the units, the process table and the completion writer
+  logic [N-1:0] hand_wait;
+  logic build_wait;
+
+  always_comb begin
+    for (int s = 0; s < N; s++) begin
+      hand_wait[s] = (dut.dsp_slot_r == SLOT_W'(s))
+          && ((o_fe_job_valid && !i_fe_job_ready) || (o_be_job_valid && !i_be_job_ready));
+    end
+    build_wait = (o_rel_valid && !i_rel_ready) || (dut.cq_in_valid && !dut.cq_in_ready);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_age_r <= '0;
+    end else begin
+      for (int s = 0; s < N; s++) begin
+        // a stage pauses while mh_ctl waits on a unit, the process table or a full completion
+        // queue, so each bound counts only the cycles that mh_ctl spends itself
+        if (!stage[s][0]) stage_age_r[s][0] <= '0;
+        else stage_age_r[s][0] <= wait_next(stage_age_r[s][0], 1'b1);
+        if (!stage[s][1]) stage_age_r[s][1] <= '0;
+        else if (!hand_wait[s]) stage_age_r[s][1] <= wait_next(stage_age_r[s][1], 1'b1);
+        if (!stage[s][2]) stage_age_r[s][2] <= '0;
+        else if (!build_wait) stage_age_r[s][2] <= wait_next(stage_age_r[s][2], 1'b1);
+      end
+    end
+  end
+
+  logic p_sweep_bound;
+  logic p_pick_bound;
+  logic p_finish_bound;
+
+  always_comb begin
+    p_sweep_bound = 1'b1;
+    p_pick_bound = 1'b1;
+    p_finish_bound = 1'b1;
+    for (int s = 0; s < N; s++) begin
+      if (32'(stage_age_r[s][0]) > SWEEP_BOUND) p_sweep_bound = 1'b0;
+      if (32'(stage_age_r[s][1]) > PICK_BOUND) p_pick_bound = 1'b0;
+      if (32'(stage_age_r[s][2]) > FINISH_BOUND) p_finish_bound = 1'b0;
+    end
+  end
+
+  // invariants of the slot table, dispatch, encoder hand-over and completion builder, for
+  // induction
+  localparam logic [2:0] D_READ = 3'd2;
+  localparam logic [2:0] D_DATA = 3'd3;
+  localparam logic [2:0] D_SEND = 3'd4;
+  localparam logic [2:0] B_IDLE = 3'd0;
+
+  logic h_slots;
+  logic h_age_matrix;
+  logic h_dispatch;
+  logic h_guard;
+  logic h_builder;
+  logic h_admit;
+  logic h_finish_rank;
+  logic h_sweep;
+
+  always_comb begin
+    h_slots = ((dut.pend_r | dut.cmpl_r) & ~dut.occ_r) == '0 && (dut.pend_r & dut.killed_r) == '0
+        && (dut.pend_r & dut.cmpl_r) == '0 && ((dut.ready_r | dut.disp_r) & dut.enc_r & dut.occ_r) == '0
+        && (dut.res_r & dut.occ_r & ~dut.disp_r & ~dut.enc_r) == '0
+        && (dut.res_r & dut.occ_r & dut.enc_wait_r) == '0
+        && (dut.cmpl_r & ~(dut.killed_r | dut.res_r)) == '0;
+    h_age_matrix = 1'b1;
+    for (int i = 0; i < N; i++) begin
+      if (dut.older_r[i][i]) h_age_matrix = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        if ((i != j) && dut.occ_r[i] && dut.occ_r[j] && (dut.older_r[i][j] == dut.older_r[j][i]))
+          h_age_matrix = 1'b0;
+      end
+    end
+    h_dispatch = !(dut.dsp_state_r inside {D_READ, D_DATA, D_SEND})
+        || (dut.occ_r[dut.dsp_slot_r] && dut.disp_r[dut.dsp_slot_r] && !dut.enc_r[dut.dsp_slot_r]
+            && !dut.killed_r[dut.dsp_slot_r] && !dut.cmpl_r[dut.dsp_slot_r]);
+    if ((dut.dsp_state_r != D_SEND) && (dut.fe_pending_r || dut.be_pending_r)) h_dispatch = 1'b0;
+    h_guard = (dut.enc_guard & ~(dut.occ_r & dut.enc_r & ~dut.enc_wait_r)) == '0
+        && (dut.enc_wait_r & dut.occ_r & ~dut.enc_r) == '0
+        && ((dut.u_enc.state_r == 2'd0) || (dut.occ_r[dut.u_enc.slot_r] && dut.enc_r[dut.u_enc.slot_r]
+            && dut.enc_wait_r[dut.u_enc.slot_r] && !dut.killed_r[dut.u_enc.slot_r]
+            && !dut.cmpl_r[dut.u_enc.slot_r]));
+    // the sweep reads the deadline one cycle ahead of its compare
+    h_sweep = ((dut.sweep_slot_r == SLOT_W'(dut.sweep_ptr_r - 1'b1))
+               || ((dut.sweep_ptr_r == '0) && (dut.sweep_slot_r == '0) && !dut.sweep_fresh_r))
+        && (!dut.sweep_fresh_r || !dut.occ_r[dut.sweep_slot_r]
+            || (dut.sweep_deadline == deadline_r[dut.sweep_slot_r]));
+    for (int s = 0; s < N; s++) begin
+      if (dut.occ_r[s] && (dut.u_deadline_ram.mem_r[s] != deadline_r[s])) h_sweep = 1'b0;
+    end
+
+    // cycles of the completion builder stage so far, by builder state
+    case (dut.u_finish.state_r)
+      3'd1: h_finish_rank = 32'(stage_age_r[dut.u_finish.slot_r][2]) <= 2;
+      3'd2: h_finish_rank = 32'(stage_age_r[dut.u_finish.slot_r][2]) <= 3;
+      3'd3: h_finish_rank = 32'(stage_age_r[dut.u_finish.slot_r][2]) <= 4;
+      3'd4: begin
+        h_finish_rank = (32'(stage_age_r[dut.u_finish.slot_r][2]) <= 5)
+            || ((32'(stage_age_r[dut.u_finish.slot_r][2]) == 6) && !dut.cq_prefer_rej_r);
+      end
+      default: h_finish_rank = 1'b1;
+    endcase
+    h_admit = !(dut.u_admit.state_r inside {4'd6, 4'd7, 4'd8}) || !dut.occ_r[dut.u_admit.slot_r];
+    h_builder = (dut.u_finish.state_r == B_IDLE) ? (dut.cmpl_r == '0)
+        : (dut.cmpl_r == (N'(1) << dut.u_finish.slot_r));
+  end
+
+`ifdef FORMAL
+  logic started_r = 1'b0;
+  logic past_valid_r = 1'b0;
+  logic [AXI_ADDR_W-1:0] desc_base_r;
+  logic [AXI_ADDR_W-1:0] cpl_base_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    past_valid_r <= started_r;
+    desc_base_r <= i_desc_base;
+    cpl_base_r <= i_cpl_base;
+  end
+
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (started_r) assume (i_rst_n);
+    if (past_valid_r) begin
+      assume (i_desc_base == desc_base_r);
+      assume (i_cpl_base == cpl_base_r);
+    end
+    assume (i_desc_base[4:0] == '0);
+    assume (i_cpl_base[4:0] == '0);
+
+    // the bus answers only what was issued
+    if (i_r_valid) assume (reads_r != '0);
+    if (i_b_valid) assume (writes_r != '0);
+
+    // segmentation and acquire answer only what was asked
+    if (i_seg_rsp_valid) assume (seg_wait_r);
+    if (i_acq_rsp_valid) assume (acq_wait_r && (i_acq_rsp.slot == acq_slot_r));
+
+    // units take their jobs and release the process table in time
+    if (32'(fe_wait_r) >= HAND_BOUND) assume (i_fe_job_ready);
+    if (32'(be_wait_r) >= HAND_BOUND) assume (i_be_job_ready);
+    if (32'(enc_wait_r) >= HAND_BOUND) assume (i_enc_job_ready);
+    if (32'(rel_wait_r) >= REL_BOUND) assume (i_rel_ready);
+
+    // results only for dispatched decode jobs, encoder ends only for jobs it took
+    if (i_res_valid) begin
+      assume (dut.occ_r[i_res.slot] && dut.disp_r[i_res.slot] && !dut.enc_r[i_res.slot]);
+    end
+    if (i_enc_done_valid) begin
+      assume (dut.occ_r[i_enc_done.slot] && dut.enc_r[i_enc_done.slot]
+              && !dut.enc_wait_r[i_enc_done.slot]);
+      assume (i_enc_done.status inside {ST_OK, ST_INPUT_ERROR, ST_OUTPUT_ERROR});
+    end
+
+    // busy bits drop in time once a job is answered
+    for (int s = 0; s < N; s++) begin
+      if (answered_r[s] && (32'(busy_age_r[s]) >= BUSY_BOUND)) assume (!i_busy[s]);
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (h_slots);
+      assert (h_age_matrix);
+      assert (h_dispatch);
+      assert (h_guard);
+      assert (h_builder);
+      assert (h_admit);
+`ifdef STAGE_SWEEP
+      assert (h_sweep);
+      assert (p_sweep_bound);
+`endif
+`ifdef STAGE_PICK
+      assert (p_pick_bound);
+`endif
+`ifdef STAGE_FINISH
+      assert (h_finish_rank);
+      assert (p_finish_bound);
+`endif
+    end
+  end
+`endif
+
+endmodule
