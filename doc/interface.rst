@@ -548,6 +548,87 @@ cycles at K = 6,144.
      - 16
      - 5,703
 
+Completion bound
+~~~~~~~~~~~~~~~~
+
+A job ends at the first of these events: its deadline passes, a kill request
+for it is registered in ``mh_ctl`` (two cycles after a carrier abort, a bad or
+stale subframe, a parity error, or an error or late report at the ports), or
+``mh_crc`` or ``mh_enc`` reports its result. From then on the job passes
+through the stages below, in this order, and each stage ends within the cycles
+given. The table counts only the cycles that ``mh_ctl`` spends itself. The
+cycles in which it waits on another unit, on the process table or on a full
+completion queue are listed beside each stage and added to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - from
+     - to
+     - own cycles
+     - waits added
+   * - deadline sweep
+     - deadline passed
+     - kill request
+     - N + 1
+     - none
+   * - kill
+     - kill request
+     - kill sent on the kill path
+     - N + 4
+     - the job's own hand-over to ``mh_chest`` and ``mh_rrec``, at most H
+   * - unit release
+     - kill sent, or result reported
+     - taken by the completion builder
+     - 3 + (N - 1) x 8
+     - the job's busy bit, at most K; per job served ahead of it, one release wait of at most R
+   * - completion builder
+     - taken
+     - completion queued
+     - 7
+     - one release wait of at most R
+   * - completion writer
+     - queued
+     - written
+     - 64
+     - none, with the bus and the host as below
+
+N is the number of job slots. H, K and R are the bounds that the other units
+must keep. H is the number of cycles that ``mh_chest`` and ``mh_rrec`` may
+hold off a job that ``mh_ctl`` offers. K is the number of cycles after the kill
+or the result in which a unit may still show the job's slot busy. R is the
+number of cycles the process table may hold off a release. In the unit release
+and builder stages every cycle in which the completion queue is full is
+waited, and the queue is full only while the completion writer holds four
+completions.
+
+The deadline sweep, kill and completion builder figures are proved for N = 2
+(Formal proofs, section Results). The unit release figure is worked out from
+the builder figure, and the writer figure from the proof that the completion
+writer publishes at least once in every 8 cycles. The kill path and the
+completion builder serve the lowest-numbered slot first, and the kill and unit
+release figures count each other slot once. That holds for 2 slots and is not
+shown for 64, where a job admitted later into a lower slot can go ahead.
+
+A completion is therefore queued within
+(N + 1) + (N + 4 + H) + (3 + K + (N - 1)(8 + R)) + (7 + R) cycles of the end
+of its job, plus the cycles in which the completion queue is full. The writer
+holds up to four completions behind the four in the queue. With the bus taking
+each address and data beat at once, answering OKAY in the next cycle and the
+host consuming each entry as soon as it is published, ``CPL_PROD`` advances at
+least once in every 8 cycles, so a queued completion is written within 64
+cycles. For 64 slots with no waits this gives 647 cycles to the queue and 711
+to the written completion. A write answered with an error is repeated, which
+adds one write per error response. A full completion ring held by the host is the one wait without
+a bound: the writer counts the bound only in cycles in which the ring has
+room, and a halted ring waits for ``RESUME``.
+
+The bound is an obligation on the units around ``mh_ctl``. None of H, K or R
+is given its own figure by a unit test. The recovery figures of the top-level
+error cases (``make top``) show the whole chain, from each injected event to
+the completion, within the 4,000 cycles that the specification allows.
+
 Encode jobs
 -----------
 
