@@ -12,7 +12,7 @@ bmc: depth 30
 
 [engines]
 prove: abc pdr
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
