@@ -109,7 +109,7 @@ sim_bus:
 sim_harq_table:
 	@mkdir -p $(BUILD)/sim_harq_table
 	$(VERILATOR) $(VFLAGS) $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
-	  $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
+	  $(RTL)/common/mh_ram_check.sv $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
 	  tb_mh_harq_table_formal.sv --top-module tb_mh_harq_table_formal \
 	  -Mdir $(BUILD)/sim_harq_table/obj > $(BUILD)/sim_harq_table/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/sim_harq_table/build.log; exit 1)
@@ -121,7 +121,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
 	  $(RTL)/bus/mh_bus_arb.sv $(RTL)/bus/mh_bus.sv mh_bus_formal.sv --top-module mh_bus_formal
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
-	  $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
+	  $(RTL)/common/mh_ram_check.sv $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
 	  --top-module mh_harq_table_formal
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
 	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_fetch.sv mh_ctl_fetch_formal.sv \

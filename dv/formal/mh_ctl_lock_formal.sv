@@ -499,8 +499,8 @@ module mh_ctl_lock_formal
       cover (rel_here && rel_killed && (rel_reason == KILL_OUTPUT));
       cover (rel_here && rel_killed && (rel_reason == KILL_FRONT_END));
       cover (rel_here && track_next.invalidate_at_release);
-      cover (!i_rst_n && track_entry.owned);
     end
+    if (started_r) cover (!i_rst_n && table_init_done && track_entry.owned);
   end
 `endif
 
