@@ -14,6 +14,7 @@ module mh_ctl_finish
     input  logic         [N_JOB_SLOTS-1:0] i_has_result,
     input  logic         [N_JOB_SLOTS-1:0] i_has_estimate,
     input  logic         [N_JOB_SLOTS-1:0] i_fetch_error,
+    input  logic         [N_JOB_SLOTS-1:0] i_combined,
     input  logic         [N_JOB_SLOTS-1:0] i_write_error,
     input  logic         [N_JOB_SLOTS-1:0] i_encode,
     input  logic         [N_JOB_SLOTS-1:0] i_input_error,
@@ -62,6 +63,7 @@ module mh_ctl_finish
   logic                      has_res_r;
   logic                      has_est_r;
   logic                      fetch_err_r;
+  logic                      combined_r;
   logic                      write_err_r;
   logic                      input_err_r;
   logic                      enc_out_err_r;
@@ -84,6 +86,7 @@ module mh_ctl_finish
       has_res_r <= 1'b0;
       has_est_r <= 1'b0;
       fetch_err_r <= 1'b0;
+      combined_r <= 1'b0;
       write_err_r <= 1'b0;
       input_err_r <= 1'b0;
       enc_out_err_r <= 1'b0;
@@ -102,6 +105,7 @@ module mh_ctl_finish
           has_res_r <= i_has_result[slot_r];
           has_est_r <= i_has_estimate[slot_r];
           fetch_err_r <= i_fetch_error[slot_r];
+          combined_r <= i_combined[slot_r];
           write_err_r <= i_write_error[slot_r];
           input_err_r <= i_input_error[slot_r];
           enc_out_err_r <= i_enc_output_error[slot_r];
@@ -181,7 +185,7 @@ module mh_ctl_finish
     o_cpl.flags.fetch_error = fetch_err_r;
     o_cpl.flags.write_error = write_err_r;
     o_cpl.flags.no_stored_data = rec_r.no_stored_data;
-    o_cpl.flags.mode_retx = (rec_r.job.harq_mode == HM_RETX);
+    o_cpl.flags.mode_retx = combined_r;
     o_cpl.flags.mode_disabled = (rec_r.job.harq_mode == HM_DISABLED);
     if (has_est_r) begin
       o_cpl.noise_var = est_r.noise_var;
@@ -228,6 +232,9 @@ module mh_ctl_finish
       o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
       o_cpl
   ));
+  a_combined_retx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == B_REL && combined_r |-> rec_r.job.harq_mode == HM_RETX && !rec_r.encode);
   a_result_or_kill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == B_REL |-> killed_r || has_res_r);

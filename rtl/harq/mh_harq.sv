@@ -51,22 +51,23 @@ module mh_harq
     input logic [          31:0] i_harq_size,
 
     // process table
-    input  logic                       i_acq_valid,
-    output logic                       o_acq_ready,
-    input  harq_acq_t                  i_acq,
-    output logic                       o_acq_rsp_valid,
-    output harq_acq_rsp_t              o_acq_rsp,
-    input  logic                       i_rel_valid,
-    output logic                       o_rel_ready,
-    input  harq_rel_t                  i_rel,
-    output logic                       o_flags_valid,
-    output harq_flags_t                o_flags,
-    input  logic                       i_cmd_valid,
-    input  logic          [PROC_W-1:0] i_cmd_proc,
-    input  proc_cmd_e                  i_cmd_op,
-    output logic                       o_cmd_done,
-    output proc_entry_t                o_cmd_entry,
-    output logic                       o_init_done,
+    input  logic                            i_acq_valid,
+    output logic                            o_acq_ready,
+    input  harq_acq_t                       i_acq,
+    output logic                            o_acq_rsp_valid,
+    output harq_acq_rsp_t                   o_acq_rsp,
+    input  logic                            i_rel_valid,
+    output logic                            o_rel_ready,
+    input  harq_rel_t                       i_rel,
+    output logic                            o_flags_valid,
+    output harq_flags_t                     o_flags,
+    output logic          [N_JOB_SLOTS-1:0] o_combined,
+    input  logic                            i_cmd_valid,
+    input  logic          [     PROC_W-1:0] i_cmd_proc,
+    input  proc_cmd_e                       i_cmd_op,
+    output logic                            o_cmd_done,
+    output proc_entry_t                     o_cmd_entry,
+    output logic                            o_init_done,
 
     // kill
     input  logic                   i_kill_valid,
@@ -82,6 +83,9 @@ module mh_harq
   logic fetch_error_valid;
   logic [SLOT_W-1:0] fetch_error_slot;
   logic [PROC_W-1:0] fetch_error_proc;
+  logic combined_valid;
+  logic [SLOT_W-1:0] combined_slot;
+  logic [N_JOB_SLOTS-1:0] combined_r;
   logic write_error_valid;
   logic [SLOT_W-1:0] write_error_slot;
   logic [N_JOB_SLOTS-1:0] comb_busy;
@@ -133,14 +137,17 @@ module mh_harq
       killed_r <= '0;
       fetch_failed_r <= '0;
       write_error_r <= '0;
+      combined_r <= '0;
     end else begin
       if (acq_done) begin
         killed_r[acq_slot] <= 1'b0;
         fetch_failed_r[acq_slot] <= 1'b0;
         write_error_r[acq_slot] <= 1'b0;
+        combined_r[acq_slot] <= 1'b0;
       end
       if (i_kill_valid) killed_r[i_kill_slot] <= 1'b1;
       if (fetch_error_valid) fetch_failed_r[fetch_error_slot] <= 1'b1;
+      if (combined_valid) combined_r[combined_slot] <= 1'b1;
       if (write_error_valid) write_error_r[write_error_slot] <= 1'b1;
     end
   end
@@ -167,6 +174,8 @@ module mh_harq
       .o_fetch_error_valid(fetch_error_valid),
       .o_fetch_error_slot (fetch_error_slot),
       .o_fetch_error_proc (fetch_error_proc),
+      .o_combined_valid   (combined_valid),
+      .o_combined_slot    (combined_slot),
       .o_write_error_valid(write_error_valid),
       .o_write_error_slot (write_error_slot),
       .o_busy             (comb_busy),
@@ -279,6 +288,7 @@ module mh_harq
   end
 
   assign o_init_done = table_init_done;
+  assign o_combined  = combined_r;
 
 `ifndef SYNTHESIS
   logic [AXI_ADDR_W-1:0] region_end;

@@ -32,6 +32,8 @@ module mh_harq_comb
     output logic                   o_fetch_error_valid,
     output logic [     SLOT_W-1:0] o_fetch_error_slot,
     output logic [     PROC_W-1:0] o_fetch_error_proc,
+    output logic                   o_combined_valid,
+    output logic [     SLOT_W-1:0] o_combined_slot,
     output logic                   o_write_error_valid,
     output logic [     SLOT_W-1:0] o_write_error_slot,
     output logic [N_JOB_SLOTS-1:0] o_busy,
@@ -245,6 +247,10 @@ module mh_harq_comb
   assign o_fetch_error_valid = rerun;
   assign o_fetch_error_slot = hdr_r.slot;
   assign o_fetch_error_proc = hdr_r.harq_proc;
+
+  // the last beat of a pass that kept its stored data
+  assign o_combined_valid = bk_r == BK_RUN && stg_fire && i_stg.last && retx_r;
+  assign o_combined_slot = hdr_r.slot;
 
   // decoder output register
   always_ff @(posedge i_clk) begin
@@ -507,6 +513,9 @@ module mh_harq_comb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> bq_count < ($clog2(
       BQ_DEPTH + 1
   ))'(BQ_DEPTH));
+  a_combined_retx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_combined_valid |-> hdr_r.harq_mode == HM_RETX && !i_fetch_failed[hdr_r.slot]);
   a_pk_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pk_count_r <= (PK_W + 1)'(PK_DEPTH));
 `endif

@@ -185,6 +185,7 @@ module mh_bdm
   harq_rel_t rel;
   logic flags_valid;
   harq_flags_t flags;
+  logic [N_JOB_SLOTS-1:0] harq_combined;
   logic harq_init_done;
   logic stg_rerun;
   logic dec_restart;
@@ -432,6 +433,7 @@ module mh_bdm
       .o_rel(rel),
       .i_flags_valid(flags_valid),
       .i_flags(flags),
+      .i_combined(harq_combined),
       .i_sf_bad_valid(sf_bad_valid),
       .i_sf_bad_carrier(sf_bad_carrier),
       .i_sf_bad_subframe(sf_bad_subframe),
@@ -651,6 +653,7 @@ module mh_bdm
       .i_rel(rel),
       .o_flags_valid(flags_valid),
       .o_flags(flags),
+      .o_combined(harq_combined),
       .i_cmd_valid(cmd_valid),
       .i_cmd_proc(cmd_proc),
       .i_cmd_op(cmd_op),

@@ -91,6 +91,7 @@ module tb_ctl;
   harq_rel_t rel;
   logic flags_valid;
   harq_flags_t flags;
+  logic [63:0] combined;
   logic sf_bad_valid;
   logic [1:0] sf_bad_carrier;
   logic [9:0] sf_bad_subframe;
@@ -196,6 +197,7 @@ module tb_ctl;
       .o_rel(rel),
       .i_flags_valid(flags_valid),
       .i_flags(flags),
+      .i_combined(combined),
       .i_sf_bad_valid(sf_bad_valid),
       .i_sf_bad_carrier(sf_bad_carrier),
       .i_sf_bad_subframe(sf_bad_subframe),
@@ -581,6 +583,8 @@ module tb_ctl;
   logic output_error_proc[2048];
   logic fetch_error_proc[2048];
   logic write_error_proc[2048];
+  logic uncombined_proc[2048];
+  logic slot_retx[64];
   int kills_seen = 0;
   int field_checks = 0;
 
@@ -593,6 +597,7 @@ module tb_ctl;
       est_valid <= 1'b0;
       flags_valid <= 1'b0;
       busy <= '0;
+      combined <= '0;
       for (int s = 0; s < 64; s++) begin
         slot_left[s] = 0;
         slot_running[s] = 1'b0;
@@ -644,6 +649,8 @@ module tb_ctl;
         be_order.push_back(int'(be_job.slot));
         fe_proc_order.push_back(int'(be_job.harq_proc));
         slot_proc[be_job.slot] = int'(be_job.harq_proc);
+        slot_retx[be_job.slot] = be_job.harq_mode == HM_RETX;
+        combined[be_job.slot] <= 1'b0;
       end
       if (kill_valid) begin
         kills_seen++;
@@ -675,6 +682,8 @@ module tb_ctl;
           flags.fetch_error <= fetch_error_proc[slot_proc[s]];
           flags.write_error <= write_error_proc[slot_proc[s]];
           flags_valid <= fetch_error_proc[slot_proc[s]] || write_error_proc[slot_proc[s]];
+          // a retransmission combines unless its process is marked otherwise
+          combined[s] <= slot_retx[s] && !uncombined_proc[slot_proc[s]];
           res_valid <= 1'b1;
           est.slot <= 6'(s);
           est.noise_var <= 16'(100 + s);
@@ -1034,6 +1043,7 @@ module tb_ctl;
       output_error_proc[p] = 1'b0;
       fetch_error_proc[p] = 1'b0;
       write_error_proc[p] = 1'b0;
+      uncombined_proc[p] = 1'b0;
     end
     i_rst_n <= 1'b1;
     @(posedge i_clk);
@@ -1656,6 +1666,12 @@ module tb_ctl;
     expect_flags[4] = f;
     subframe_ready(0, 81);
     wait_completed(5, 5000);
+    // a retransmission that combined nothing reports no RETX
+    uncombined_proc[1100] = 1'b1;
+    post(good(1100, 0, 82, far_deadline()), ST_OK);
+    expect_flags[5] = '0;
+    subframe_ready(0, 82);
+    wait_completed(6, 5000);
   endtask
 
   // reset with jobs in every state, then a clean start

@@ -52,6 +52,8 @@ module tb_harq;
   harq_rel_t rel;
   logic flags_valid;
   harq_flags_t flags;
+  logic [N_JOB_SLOTS-1:0] combined;
+  bit exp_combined[N_JOB_SLOTS];
   logic cmd_valid;
   logic [PROC_W-1:0] cmd_proc;
   proc_cmd_e cmd_op;
@@ -113,6 +115,7 @@ module tb_harq;
       .i_rel          (rel),
       .o_flags_valid  (flags_valid),
       .o_flags        (flags),
+      .o_combined     (combined),
       .i_cmd_valid    (cmd_valid),
       .i_cmd_proc     (cmd_proc),
       .i_cmd_op       (cmd_op),
@@ -357,6 +360,7 @@ module tb_harq;
     end
     // a block that will be killed is not checked at the decoder
     if (kill_after >= 0) slot_killed[slot] = 1'b1;
+    if (combine && kill_after < 0) exp_combined[slot] = 1'b1;
     if (kill_after < 0) begin
       exp_hdr_q.push_back(int'({6'(slot), 6'(cb)}));
       exp_start_q.push_back(exp_vals.size());
@@ -453,6 +457,9 @@ module tb_harq;
     @(posedge i_clk);
     check(flag_fetch_seen[slot] == exp_fetch_error && flag_write_seen[slot] == exp_write_error,
           $sformatf("flags of slot %0d", slot));
+    check(combined[slot] === exp_combined[slot], $sformatf(
+          "combined bit of slot %0d is %0b, expected %0b", slot, combined[slot], exp_combined[slot]));
+    exp_combined[slot] = 1'b0;
     flag_fetch_seen[slot] = 1'b0;
     flag_write_seen[slot] = 1'b0;
     rel_valid <= 1'b1;
