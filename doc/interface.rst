@@ -437,7 +437,7 @@ its code blocks were decoded.
      - NEW mode on an EMPTY process whose stored NDI equals the descriptor's
    * - 3
      - RETX
-     - the job combined with the stored buffer
+     - at least one code block of the job was combined with the stored buffer
    * - 4
      - DISABLED
      - the process was disabled; nothing was read or written
