@@ -225,9 +225,13 @@ class TxJob:
     symbols: np.ndarray
 
 
-def transmit(desc, tb_bits, seeds=None):
+def transmit(desc, tb_bits, seeds=None, coded=None):
+    """One job's symbols; coded replaces the rate-matched bits of the TB when given."""
     seeds = tables.seeds() if seeds is None else seeds
-    coded, seg = coding.encode_tb(tb_bits, desc.qm, desc.num_rb, desc.rv)
+    encoded, seg = coding.encode_tb(tb_bits, desc.qm, desc.num_rb, desc.rv)
+    coded = encoded if coded is None else np.asarray(coded, dtype=np.uint8)
+    if len(coded) != len(encoded):
+        raise ValueError("%d coded bits for a job of %d" % (len(coded), len(encoded)))
     scramble = coding.gold(coding.c_init(seeds[desc.seed_idx], desc.subframe), len(coded))
     scrambled = coded ^ scramble
     symbols = coding.modulate(scrambled, desc.qm).reshape(12, 12 * desc.num_rb)
