@@ -5,8 +5,11 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The last column names the test or
-run that covers each case, or says that none does yet.
+decoder and of the memory rule added D1 to D5. The cases C1 to C12 come from a
+review of the later changes (the inverse DFT hand-off, the CRC start values,
+the decoder input memory on one-port macros and the hold rule of the internal
+handshakes) and from the closure of the functional findings. The last column
+names the test or run that covers each case, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -152,3 +155,49 @@ run that covers each case, or says that none does yet.
      - minor
      - None in the design: the specification states cycles per block against K, and the rated full load is full-band allocations.
      - ``make unit T=tdec`` (cycles-per-block table, copied into the specification's decoder capacity table)
+
+   * - C1
+     - A code block whose decisions are all zero passes the CB and TB CRC, because every CRC register started at zero, so a transmission that decodes to zeros completes OK.
+     - serious
+     - Start value registers ``CRC_INIT_A`` and ``CRC_INIT_B`` (reset all ones) used by every CRC engine. The decoder's check of a single code block starts from the value that reaches the start value after the leading fillers.
+     - ``make unit T=crc`` (all-zero jobs), ``make unit T=crc_engine``, ``make top T=crc_zero_word`` (all-zero codeword with loaded start values completes CRC_FAIL at the iteration cap)
+   * - C2
+     - M grows between jobs (M = 1 then 100): every stage of mh_idft waits for a whole symbol, so the latency difference of about 7 x 12 x (M1 - M0) cycles leaves up to 3,798 idle output cycles, above the 300 setup cycles of the front end's budget.
+     - serious
+     - Stage buffers are rings read at a fixed delay of 1,200 cycles after a symbol's first element, so every symbol has about the latency of the largest one and a change of M costs no idle output.
+     - ``make unit T=idft`` (size-step phase, M = 1 to 100 and back among 16 jobs, fails above 300 idle cycles; 0 measured)
+   * - C3
+     - A killed job's symbols stay in mh_idft after its completion. If kills of the reused slot advanced its epoch back to a queued symbol's value, that symbol would leave as data of the job now in the slot.
+     - serious as reported
+     - None needed: a kill advances the epoch only when a live symbol of the slot was queued since the last advance, so at most 1,028 advances pass while one symbol waits, against 2,048 epoch values. An assertion checks that no advance lands on a queued epoch.
+     - ``make unit T=idft`` (a killed job held behind a 12,000-cycle output stall, seven killed jobs in its slot, then a live job; a copy with a 2-bit epoch fails)
+   * - C4
+     - The 16-entry write queues of the mh_idft buffers fill at full rate, because every symbol's end marker takes a free bank cycle and a read held by a stall blocks its bank.
+     - minor
+     - The last word of a symbol carries the end flag and a held read leaves its bank free; the backlog is bounded at 12 by the bank balance of the address orders, the queues hold 13 and an assertion checks the bound.
+     - ``make unit T=idft`` (every M back to back at full rate, peak per M checked against the bound)
+   * - C5
+     - The interface's coding table said that the TB CRC starts from zero, and a write of a polynomial or start value during a CRC had no stated outcome.
+     - minor
+     - The table names the start value registers, and the specification states the 32-cycle latency of such a write, the undefined result of a CRC in flight and the outcome of a polynomial without its ``D^0`` term.
+     - review of ``doc/interface.rst``
+   * - C6
+     - mh_rrec withdrew a block from its drain on its own staging parity error before the kill arrived, and mh_harq compensated with a header filter. A kill arriving with a block's first beat left mh_harq waiting for beats that never came.
+     - serious
+     - The drain holds its beat until the job's kill, mh_harq takes beats without a filter and ignores a block killed on arrival, and every internal handshake of ``mh_bdm`` carries a hold assertion.
+     - ``make unit T=rrec`` (drain parity error with ready low and high, on the last beat, with a kill of the next job in the same cycle), ``make top T=parity_staging``
+   * - C7
+     - A drain parity error in the same cycle as an accumulator parity error of another job was dropped, so the held drain waited for a kill that never came and the receive chain stopped.
+     - serious
+     - The second event is reported one cycle later from a one-entry register; an assertion checks that a held drain sees its kill within ``N_JOB_SLOTS + 8`` cycles.
+     - assertion ``a_held_drain_killed`` in every test; no test produces the coincidence
+   * - C8
+     - A HARQ fetch error restarted the combine pass and withdrew the beat on offer to mh_tdec without a kill.
+     - minor
+     - The rerun waits until the decoder has taken the beat on offer.
+     - hold assertion on the decoder input in ``mh_bdm``, ``make top T=fetch_error``
+   * - C9
+     - A RETX-mode job whose only code block failed its HARQ read, or that was killed before its decode, reported RETX although nothing was combined.
+     - minor
+     - mh_harq reports per slot whether a block was combined with stored data, and RETX follows it.
+     - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``
