@@ -10,6 +10,9 @@ export VERILOG_FILES = $(filter-out $(MH_RAM_RTL),$(MH_RTL)) \
   $(MH_ROOT)/syn/ram/mh_ram_sp.sv $(MH_ROOT)/syn/ram/mh_ram_1r1w.sv
 export SDC_FILE = $(MH_ROOT)/syn/constraints.sdc
 
+# The glue of mh_bdm is synthesized with the units named in MH_BLACKBOXES as black boxes.
+export SYNTH_BLACKBOXES = $(MH_BLACKBOXES)
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
@@ -40,7 +43,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE =
 
 # layout
-export CORE_UTILIZATION ?= 40
+# The die of mh_bus is set by its 2,565 pins rather than its cells. At 40% its edge has room for
+# 1,648 pins two tracks apart, so the unit is placed at 12%.
+export CORE_UTILIZATION ?= $(if $(filter mh_bus,$(UNIT)),12,40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON = 0.20
 export SKIP_LAST_GASP = 1

@@ -15,7 +15,10 @@ pnr:
 	$(ORFS) finish
 	$(MAKE) -f $(MH_ROOT)/syn/pnr.mk UNIT=$(UNIT) pnr-report
 
+# per-corner timing of the final database, then the summary
 pnr-report:
+	rm -f $(WORK)/reports/asap7/$(UNIT)/base/6_corners.rpt
+	$(ORFS) run RUN_SCRIPT=$(MH_ROOT)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners > /dev/null
 	python3 $(MH_ROOT)/syn/pnr_report.py $(WORK) $(UNIT)
 
 pnr-clean:

@@ -7,7 +7,7 @@ export TMPDIR := /tmp
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
   WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT)
 
-.PHONY: synth synth-netlist synth-timing synth-clean
+.PHONY: synth synth-netlist synth-libs synth-timing synth-clean
 
 synth: synth-netlist
 	$(MAKE) -f $(MH_ROOT)/syn/synth.mk UNIT=$(UNIT) synth-timing
@@ -16,10 +16,13 @@ synth-netlist:
 	@mkdir -p $(WORK)
 	$(ORFS) synth
 
-# slow corner timing of the netlist as it stands
-synth-timing:
-	rm -f $(WORK)/summary.txt
+synth-libs:
+	@mkdir -p $(WORK)
 	$(ORFS) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(WORK)/wc_libs.txt
+
+# slow corner timing of the netlist as it stands
+synth-timing: synth-libs
+	rm -f $(WORK)/summary.txt
 	cd $(WORK) && UNIT=$(UNIT) LIBS_FILE=wc_libs.txt NETLIST=$(RESULTS)/1_2_yosys.v \
 	  SDC=$(MH_ROOT)/syn/constraints.sdc sta -no_init -no_splash -exit $(MH_ROOT)/syn/sta.tcl \
 	  > $(WORK)/sta.log 2>&1 || (tail -20 $(WORK)/sta.log; exit 1)

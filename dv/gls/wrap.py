@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Put a unit netlist under a wrapper with the unit's name and the RTL registers its test reads.
+
+Usage: wrap.py <netlist> <unit> <probe list or -> <netlist out> <wrapper out>
+
+The netlist module is renamed <unit>_gate. The wrapper has the same ports and adds, under their
+RTL names, the registers that the unit test reads through the hierarchy, each taken from the
+outputs of the flip-flops that synthesis named after its bits. A probe list has one register a
+line:
+
+  bits <name> <width>        a register of width bits
+  onehot <name> <states>     a state register, reset to state 0, that synthesis recoded one-hot
+
+Synthesis numbers the one-hot bits in its own order, so such a register reads as 0 in its reset
+state and as 1 in every other state, which is all that a comparison with the reset state needs.
+The wrapper checks that a clock edge in reset leaves bit 0 alone set.
+"""
+import re
+import sys
+
+
+def read_ports(text, unit):
+    start = re.search(rf"^module {re.escape(unit)}\s*\(", text, re.M)
+    if not start:
+        sys.exit(f"wrap: module {unit} not found")
+    body = text[start.end():text.index("endmodule", start.end())]
+    ports = []
+    for match in re.finditer(r"^\s*(input|output)\s+(\[\d+:\d+\]\s+)?(\S+);", body, re.M):
+        direction, width, name = match.groups()
+        ports.append((direction, (width or "").strip(), name))
+    return ports
+
+
+def flop_output(text, name, index):
+    """Net driven by the flip-flop that synthesis named after bit index of register name."""
+    pattern = (r"DFFHQx4_ASAP7_75t_R \\" + re.escape(f"{name}[{index}]") +
+               r"\$_\w+\s*\(\s*\.CLK\([^)]*\),\s*\.D\([^)]*\),\s*\.Q\(([^)]*)\)")
+    matches = re.findall(pattern, text)
+    if len(matches) != 1:
+        sys.exit(f"wrap: {len(matches)} flip-flops found for {name}[{index}]")
+    return matches[0].strip() + " "
+
+
+def probe_lines(spec, text):
+    lines = []
+    for number, raw in enumerate(spec.splitlines(), 1):
+        fields = raw.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 3 or fields[0] not in ("bits", "onehot"):
+            sys.exit(f"wrap: probe line {number} not understood: {raw}")
+        kind, name, count = fields[0], fields[1], int(fields[2])
+        scope, _, leaf = name.rpartition(".")
+        nets = [flop_output(text, name, i) for i in range(count)]
+        if kind == "bits":
+            body = [f"logic [{count - 1}:0] {leaf};"]
+            body += [f"assign {leaf}[{i}] = gate.{net};" for i, net in enumerate(nets)]
+        else:
+            width = max(1, (count - 1).bit_length())
+            body = [f"logic [{count - 1}:0] {leaf}_code;", f"logic [{width - 1}:0] {leaf};"]
+            body += [f"assign {leaf}_code[{i}] = gate.{net};" for i, net in enumerate(nets)]
+            body += [f"assign {leaf} = {width}'({leaf}_code != {count}'d1);",
+                     "logic in_reset = 1'b0;",
+                     "always @(posedge i_clk) begin",
+                     f"  if (in_reset && {leaf}_code != {count}'d1) begin",
+                     f"    $error(\"{name} left reset as %b, not state 0\", {leaf}_code);",
+                     "  end",
+                     "  in_reset <= !i_rst_n;",
+                     "end"]
+        if scope:
+            lines.append(f"  if (1) begin : {scope}")
+            lines += [f"    {line}" for line in body]
+            lines.append("  end")
+        else:
+            lines += [f"  {line}" for line in body]
+    return lines
+
+
+def main():
+    netlist, unit, probes, netlist_out, wrapper_out = sys.argv[1:6]
+    text = open(netlist).read()
+    ports = read_ports(text, unit)
+    renamed, count = re.subn(rf"^module {re.escape(unit)}(\s*\()", rf"module {unit}_gate\1", text,
+                             flags=re.M)
+    if count != 1:
+        sys.exit(f"wrap: {count} definitions of {unit}")
+    spec = "" if probes == "-" else open(probes).read()
+
+    lines = [f"module {unit} ("]
+    lines.append(",\n".join(f"    {direction} wire {width} {name}".replace("  ", " ")
+                             for direction, width, name in ports))
+    lines += [");", "", f"  {unit}_gate gate ("]
+    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
+    lines += ["  );", ""]
+    lines += probe_lines(spec, text)
+    lines += ["", "endmodule", ""]
+    with open(netlist_out, "w") as out:
+        out.write(renamed)
+    with open(wrapper_out, "w") as out:
+        out.write("\n".join(lines))
+
+
+if __name__ == "__main__":
+    main()

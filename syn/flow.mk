@@ -1,0 +1,66 @@
+# whole-design timing and gate-level runs (outside CI)
+
+MH_UNITS := mh_regs mh_ctl mh_ingress mh_fft mh_chest mh_eq mh_idft mh_demap mh_rrec mh_harq \
+  mh_tdec mh_crc mh_enc mh_bus
+WHOLE := $(abspath $(BUILD))/syn/mh_bdm_whole
+unit_netlist = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+GLUE_NETLIST := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
+
+.PHONY: synth-whole synth-glue gls
+
+# A unit netlist is made by the unit synthesis when it is missing. One synthesis runs at a time.
+$(abspath $(BUILD))/syn/%/results/asap7/%/base/1_2_yosys.v:
+	$(MAKE) -f syn/synth.mk UNIT=$*
+
+synth-glue:
+	$(MAKE) -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue MH_BLACKBOXES="$(MH_UNITS)" synth-netlist
+
+# unit netlists linked under the glue of mh_bdm and timed at the slow corner
+synth-whole: $(foreach unit,$(MH_UNITS),$(call unit_netlist,$(unit)))
+	@if [ ! -f $(GLUE_NETLIST) ]; then $(MAKE) synth-glue; fi
+	$(MAKE) --no-print-directory -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue -s \
+	  synth-libs > /dev/null
+	rm -f $(WHOLE)/summary.txt
+	cd $(WHOLE) && LIBS_FILE=glue/wc_libs.txt SDC=$(CURDIR)/syn/constraints.sdc \
+	  NETLISTS="$(GLUE_NETLIST) $(foreach unit,$(MH_UNITS),$(call unit_netlist,$(unit)))" \
+	  /usr/bin/time -f "sta_seconds %e\nsta_peak_kb %M" -o time.txt \
+	  sta -no_init -no_splash -exit $(CURDIR)/syn/sta_whole.tcl > sta.log 2>&1 \
+	  || (tail -20 sta.log; exit 1)
+	cat $(WHOLE)/summary_whole.txt $(WHOLE)/time.txt > $(WHOLE)/summary.txt
+	@cat $(WHOLE)/summary.txt
+
+# Gate-level run of one unit: the unit test of dv/unit/$(T) on the synthesized netlist in
+# Verilator, from random state, then the reset of the netlist from X in Icarus.
+GLS_UNIT := $(or $(UNIT),mh_ctl)
+GLS_TEST := $(or $(T),$(patsubst mh_%,%,$(GLS_UNIT)))
+GLS_DIR := $(abspath $(BUILD))/gls/$(GLS_TEST)
+GLS_NETLIST := $(call unit_netlist,$(GLS_UNIT))
+ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_MODELS := $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
+ASAP7_MODELS_VERILATOR := $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_MODELS)) $(ASAP7_CELLS)/dff.v \
+  dv/gls/seq_cells.v
+MH_PKGS = $(shell sed -n 's/^-f //p' rtl/mh.f | xargs cat | grep '_pkg\.sv$$')
+GLS_VFLAGS := $(filter-out -j 4,$(VFLAGS)) -j 2
+# RTL that a unit test instantiates beside the unit
+GLS_RTL_crc := rtl/crc/mh_crc_matrix.sv
+
+gls: $(GLS_NETLIST)
+	@mkdir -p $(GLS_DIR)
+	$(PYTHON) syn/ram/check/macros.py $(GLS_DIR)/macros.sv
+	@if [ -f dv/unit/$(GLS_TEST)/gen.py ]; then $(PYTHON) dv/unit/$(GLS_TEST)/gen.py $(GLS_DIR); fi
+	$(PYTHON) dv/gls/wrap.py $(GLS_NETLIST) $(GLS_UNIT) $(or $(wildcard dv/gls/$(GLS_TEST).probes),-) \
+	  $(GLS_DIR)/gate.v $(GLS_DIR)/wrapper.sv
+	$(VERILATOR) $(GLS_VFLAGS) $(MH_PKGS) $(GLS_RTL_$(GLS_TEST)) $(GLS_DIR)/macros.sv $(GLS_DIR)/gate.v \
+	  $(GLS_DIR)/wrapper.sv $(ASAP7_MODELS_VERILATOR) $(wildcard dv/unit/$(GLS_TEST)/*.sv) \
+	  --top-module tb_$(GLS_TEST) -Mdir $(GLS_DIR)/obj \
+	  > $(GLS_DIR)/build.log 2>&1 || (tail -30 $(GLS_DIR)/build.log; exit 1)
+	cd $(GLS_DIR) && ./obj/Vtb_$(GLS_TEST) +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) > sim.log; \
+	  tail -5 sim.log
+	@grep -q "TEST PASSED" $(GLS_DIR)/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(GLS_DIR)/sim.log
+	@if [ -f dv/unit/$(GLS_TEST)/check.py ]; then $(PYTHON) dv/unit/$(GLS_TEST)/check.py $(GLS_DIR); fi
+	$(PYTHON) dv/gls/reset_tb.py $(GLS_NETLIST) $(GLS_UNIT) $(GLS_DIR)/tb_gls_reset.v
+	iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_gls_reset $(GLS_DIR)/tb_gls_reset.v $(GLS_NETLIST) \
+	  $(ASAP7_MODELS) $(GLS_DIR)/macros.sv > $(GLS_DIR)/reset_build.log 2>&1 \
+	  || (tail -30 $(GLS_DIR)/reset_build.log; exit 1)
+	vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log; grep -v "^data output" $(GLS_DIR)/reset.log
+	@grep -q "TEST PASSED" $(GLS_DIR)/reset.log

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+"""Summarize a finished layout of one unit from the flow's final reports.
+
+Usage: pnr_report.py <work folder> <unit>
+
+Setup and hold are taken at both corners from 6_corners.rpt, which syn/pnr_corners.tcl writes from
+the final database; setup at the slow corner (WC) and hold at the fast corner (BC) come first. The script exits with status 1 when a report
+is missing or holds a line it cannot read, and with status 2 when the layout misses its sign-off
+rule (an unrouted net, a router DRC violation or a negative setup or hold slack).
+"""
+import json
+import re
+import sys
+from pathlib import Path
+
+SETUP_CORNER = "WC"
+HOLD_CORNER = "BC"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_metrics(path):
+    """Metrics file of a step; a key written once per corner keeps every value in order."""
+    def pairs(items):
+        table = {}
+        for key, value in items:
+            table.setdefault(key, []).append(value)
+        return table
+    try:
+        return json.loads(read_text(path), object_pairs_hook=pairs)
+    except json.JSONDecodeError as err:
+        raise ReportError(f"{path}: {err}") from err
+
+
+def metric(table, key, path):
+    if key not in table:
+        raise ReportError(f"{path}: no metric {key}")
+    values = table[key]
+    if len(values) != 1:
+        raise ReportError(f"{path}: metric {key} written {len(values)} times")
+    return values[0]
+
+
+def read_corners(path):
+    pattern = re.compile(r"(setup|hold) (\S+) worst_slack_ps (-?[0-9.]+) tns_ps (-?[0-9.]+) "
+                         r"failing_endpoints ([0-9]+)$")
+    corners = {}
+    for line in read_text(path).splitlines():
+        match = pattern.match(line)
+        if not match:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        check, corner, worst, tns, failing = match.groups()
+        corners[(check, corner)] = (float(worst), float(tns), int(failing))
+    for check in ("setup", "hold"):
+        for corner in (SETUP_CORNER, HOLD_CORNER):
+            if (check, corner) not in corners:
+                raise ReportError(f"{path}: no {check} figures at corner {corner}")
+    return corners
+
+
+def read_power(path):
+    """Total power of each corner from the report_power tables of the final report."""
+    power = {}
+    corner = None
+    in_power = False
+    for line in read_text(path).splitlines():
+        if "report_power" in line:
+            in_power = True
+            continue
+        if not in_power:
+            continue
+        match = re.match(r"Corner: (\S+)$", line)
+        if match:
+            corner = match.group(1)
+            continue
+        if line.startswith("Total"):
+            fields = line.split()
+            if corner is None or len(fields) != 6:
+                raise ReportError(f"{path}: unparsed power line '{line}'")
+            power[corner] = float(fields[4])
+    if SETUP_CORNER not in power:
+        raise ReportError(f"{path}: no power table for corner {SETUP_CORNER}")
+    return power
+
+
+def summarize(work, unit):
+    reports = work / "reports" / "asap7" / unit / "base"
+    logs = work / "logs" / "asap7" / unit / "base"
+
+    corners = read_corners(reports / "6_corners.rpt")
+    power = read_power(reports / "6_finish.rpt")
+
+    route_path = logs / "5_2_route.json"
+    route = read_metrics(route_path)
+    drc = int(metric(route, "detailedroute__route__drc_errors", route_path))
+    read_text(reports / "5_route_drc.rpt")
+
+    finish_path = logs / "6_report.json"
+    finish = read_metrics(finish_path)
+    values = {key: metric(finish, f"finish__{key}", finish_path) for key in (
+        "design__core__area",
+        "design__instance__utilization",
+        "design__instance__count__stdcell",
+        "design__instance__count__macros",
+        "design__instance__area",
+    )}
+
+    grt_path = logs / "5_1_grt.json"
+    grt = read_metrics(grt_path)
+    unrouted = None
+    for key in ("globalroute__route__net__unrouted", "detailedroute__route__net__unrouted"):
+        if key in grt:
+            unrouted = int(metric(grt, key, grt_path))
+        if key in route:
+            unrouted = int(metric(route, key, route_path))
+    if unrouted is None:
+        raise ReportError(f"{route_path}: no count of unrouted nets")
+
+    lines = [f"unit {unit}"]
+    misses = []
+    # setup at the slow corner and hold at the fast one first, then the other two
+    for check, corner in (("setup", SETUP_CORNER), ("hold", HOLD_CORNER),
+                          ("setup", HOLD_CORNER), ("hold", SETUP_CORNER)):
+        worst, tns, failing = corners[(check, corner)]
+        lines += [f"{check}_{corner}_worst_slack_ps {worst:.1f}",
+                  f"{check}_{corner}_tns_ps {tns:.1f}",
+                  f"{check}_{corner}_failing_endpoints {failing}"]
+        if failing or worst < 0:
+            misses.append(f"{check}_{corner}")
+    lines += [
+        f"drc_errors {drc}",
+        f"unrouted_nets {unrouted}",
+        f"core_area_um2 {values['design__core__area']:.0f}",
+        f"instance_area_um2 {values['design__instance__area']:.0f}",
+        f"utilization_percent {100 * values['design__instance__utilization']:.1f}",
+        f"cells {values['design__instance__count__stdcell']}",
+        f"macros {values['design__instance__count__macros']}",
+    ]
+    for corner in sorted(power):
+        lines.append(f"power_{corner}_mw {1e3 * power[corner]:.3f}")
+
+    if drc:
+        misses.append("drc")
+    if unrouted:
+        misses.append("unrouted")
+    lines.append("result " + ("met" if not misses else "missed " + " ".join(misses)))
+    return lines, misses
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit(__doc__)
+    work = Path(sys.argv[1])
+    unit = sys.argv[2]
+    try:
+        lines, misses = summarize(work, unit)
+    except ReportError as err:
+        print(f"pnr_report: {err}", file=sys.stderr)
+        sys.exit(1)
+    text = "\n".join(lines) + "\n"
+    (work / "pnr_summary.txt").write_text(text)
+    print(text, end="")
+    sys.exit(2 if misses else 0)
+
+
+if __name__ == "__main__":
+    main()
