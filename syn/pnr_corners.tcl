@@ -32,6 +32,7 @@ proc corner_line { check corner } {
 }
 
 set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
+puts $out "routed [expr { [design_is_routed] ? "yes" : "no" }]"
 foreach corner $::env(CORNERS) {
   puts $out [corner_line setup $corner]
   puts $out [corner_line hold $corner]

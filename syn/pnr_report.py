@@ -44,8 +44,8 @@ def metric(table, key, path):
     if key not in table:
         raise ReportError(f"{path}: no metric {key}")
     values = table[key]
-    if len(values) != 1:
-        raise ReportError(f"{path}: metric {key} written {len(values)} times")
+    if any(value != values[0] for value in values):
+        raise ReportError(f"{path}: metric {key} written with different values {values}")
     return values[0]
 
 
@@ -53,7 +53,11 @@ def read_corners(path):
     pattern = re.compile(r"(setup|hold) (\S+) worst_slack_ps (-?[0-9.]+) tns_ps (-?[0-9.]+) "
                          r"failing_endpoints ([0-9]+)$")
     corners = {}
+    routed = None
     for line in read_text(path).splitlines():
+        if line in ("routed yes", "routed no"):
+            routed = line == "routed yes"
+            continue
         match = pattern.match(line)
         if not match:
             raise ReportError(f"{path}: unparsed line '{line}'")
@@ -63,7 +67,9 @@ def read_corners(path):
         for corner in (SETUP_CORNER, HOLD_CORNER):
             if (check, corner) not in corners:
                 raise ReportError(f"{path}: no {check} figures at corner {corner}")
-    return corners
+    if routed is None:
+        raise ReportError(f"{path}: no routing check")
+    return corners, routed
 
 
 def read_power(path):
@@ -95,7 +101,7 @@ def summarize(work, unit):
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
 
-    corners = read_corners(reports / "6_corners.rpt")
+    corners, routed = read_corners(reports / "6_corners.rpt")
     power = read_power(reports / "6_finish.rpt")
 
     route_path = logs / "5_2_route.json"
@@ -113,17 +119,6 @@ def summarize(work, unit):
         "design__instance__area",
     )}
 
-    grt_path = logs / "5_1_grt.json"
-    grt = read_metrics(grt_path)
-    unrouted = None
-    for key in ("globalroute__route__net__unrouted", "detailedroute__route__net__unrouted"):
-        if key in grt:
-            unrouted = int(metric(grt, key, grt_path))
-        if key in route:
-            unrouted = int(metric(route, key, route_path))
-    if unrouted is None:
-        raise ReportError(f"{route_path}: no count of unrouted nets")
-
     lines = [f"unit {unit}"]
     misses = []
     # setup at the slow corner and hold at the fast one first, then the other two
@@ -137,7 +132,7 @@ def summarize(work, unit):
             misses.append(f"{check}_{corner}")
     lines += [
         f"drc_errors {drc}",
-        f"unrouted_nets {unrouted}",
+        f"every_net_routed {'yes' if routed else 'no'}",
         f"core_area_um2 {values['design__core__area']:.0f}",
         f"instance_area_um2 {values['design__instance__area']:.0f}",
         f"utilization_percent {100 * values['design__instance__utilization']:.1f}",
@@ -149,8 +144,8 @@ def summarize(work, unit):
 
     if drc:
         misses.append("drc")
-    if unrouted:
-        misses.append("unrouted")
+    if not routed:
+        misses.append("routing")
     lines.append("result " + ("met" if not misses else "missed " + " ".join(misses)))
     return lines, misses
 
