@@ -4,7 +4,8 @@ MH_UNITS := mh_regs mh_ctl mh_ingress mh_fft mh_chest mh_eq mh_idft mh_demap mh_
   mh_tdec mh_crc mh_enc mh_bus
 WHOLE := $(abspath $(BUILD))/syn/mh_bdm_whole
 unit_netlist = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-GLUE_NETLIST := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
+GLUE_YOSYS := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
+GLUE_NETLIST := $(WHOLE)/glue.v
 
 .PHONY: synth-whole synth-glue gls
 
@@ -12,14 +13,20 @@ GLUE_NETLIST := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
 $(abspath $(BUILD))/syn/%/results/asap7/%/base/1_2_yosys.v:
 	$(MAKE) -f syn/synth.mk UNIT=$*
 
+# Yosys keeps the parameters of a black box on its instance, which the Verilog reader of OpenSTA
+# does not take, so they are removed from the glue netlist. The units are linked with their
+# default parameters, which are those that mh_bdm sets.
 synth-glue:
-	$(MAKE) -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue MH_BLACKBOXES="$(MH_UNITS)" synth-netlist
+	@mkdir -p $(WHOLE)/glue
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(WHOLE)/glue UNIT=mh_bdm MH_ROOT=$(CURDIR) MH_BLACKBOXES="$(MH_UNITS)" $(GLUE_YOSYS)
+	perl -0pe 's/^(\s*mh_\w+) #\(\n.*?\n\s*\) (\\?\S+\s+\()/$$1 $$2/gms' $(GLUE_YOSYS) > $(GLUE_NETLIST)
+	@! grep -q '#(' $(GLUE_NETLIST)
 
 # unit netlists linked under the glue of mh_bdm and timed at the slow corner
 synth-whole: $(foreach unit,$(MH_UNITS),$(call unit_netlist,$(unit)))
 	@if [ ! -f $(GLUE_NETLIST) ]; then $(MAKE) synth-glue; fi
-	$(MAKE) --no-print-directory -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue -s \
-	  synth-libs > /dev/null
+	$(MAKE) --no-print-directory -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue synth-libs > /dev/null
 	rm -f $(WHOLE)/summary.txt
 	cd $(WHOLE) && LIBS_FILE=glue/wc_libs.txt SDC=$(CURDIR)/syn/constraints.sdc \
 	  NETLISTS="$(GLUE_NETLIST) $(foreach unit,$(MH_UNITS),$(call unit_netlist,$(unit)))" \
