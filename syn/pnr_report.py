@@ -40,10 +40,12 @@ def read_metrics(path):
         raise ReportError(f"{path}: {err}") from err
 
 
-def metric(table, key, path):
+def metric(table, key, path, last=False):
     if key not in table:
         raise ReportError(f"{path}: no metric {key}")
     values = table[key]
+    if last:
+        return values[-1]
     if any(value != values[0] for value in values):
         raise ReportError(f"{path}: metric {key} written with different values {values}")
     return values[0]
@@ -111,7 +113,9 @@ def summarize(work, unit):
 
     finish_path = logs / "6_report.json"
     finish = read_metrics(finish_path)
-    values = {key: metric(finish, f"finish__{key}", finish_path) for key in (
+    # The cell usage report writes the instance count and area with the fill cells first, and the
+    # design area report writes them again without, last.
+    values = {key: metric(finish, f"finish__{key}", finish_path, last=True) for key in (
         "design__core__area",
         "design__instance__utilization",
         "design__instance__count__stdcell",
