@@ -70,11 +70,10 @@ module mh_tdec
   logic                                               in_dec_buf;
   logic                                               in_release;
   logic                                               in_rd_en;
-  logic    [  IN_ADDR_W-1:0]                          sys_addr;
-  logic    [  IN_ADDR_W-1:0]                          par_addr;
-  logic    [    N_LANES-1:0][           SYS_W:0]      sys_word;
-  logic    [    N_LANES-1:0][           PAR_W:0]      par_word;
+  logic    [  IN_ADDR_W-1:0]                          in_addr;
+  logic    [    N_LANES-1:0][            IN_W:0]      in_word;
   logic    [N_JOB_SLOTS-1:0]                          input_busy;
+  logic    [     LANE_W-1:0]                          mask_r;
 
   mh_tdec_input #(
       .N_LANES (N_LANES),
@@ -99,10 +98,9 @@ module mh_tdec
       .o_dec_buf    (in_dec_buf),
       .i_release    (in_release),
       .i_rd_en      (in_rd_en),
-      .i_sys_addr   (sys_addr),
-      .i_par_addr   (par_addr),
-      .o_sys        (sys_word),
-      .o_par        (par_word),
+      .i_rd_mask    (mask_r),
+      .i_rd_addr    (in_addr),
+      .o_word       (in_word),
       .o_busy       (input_busy),
       .o_used       (o_inbuf_used)
   );
@@ -150,7 +148,6 @@ module mh_tdec
   cb_hdr_t               hdr_r;
   logic                  nonzero_r;
   logic    [  OFF_W-1:0] m_r;
-  logic    [ LANE_W-1:0] mask_r;
   logic    [ HALF_W-1:0] last_half_r;
   logic                  early_stop_r;
   logic    [SCALE_W-1:0] scale_r;
@@ -226,11 +223,8 @@ module mh_tdec
       .i_scale       (scale_r),
       .i_tail_beta   (tail_r),
       .i_rd          (rd),
-      .i_rd_en       (in_rd_en),
-      .o_sys_addr    (sys_addr),
-      .o_par_addr    (par_addr),
-      .i_sys         (sys_word),
-      .i_par         (par_word),
+      .o_in_addr     (in_addr),
+      .i_in          (in_word),
       .i_fw          (fw),
       .i_bw          (bw),
       .i_wr          (wr),

@@ -8,29 +8,27 @@ module mh_tdec_core
     parameter  int IN_DEPTH  = 96,
     localparam int IN_ADDR_W = $clog2(IN_DEPTH)
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,
-    input  logic    [   LANE_W-1:0]          i_mask,
-    input  logic    [  SCALE_W-1:0]          i_scale,
-    input  sm_vec_t [  N_TYPES-1:0]          i_tail_beta,
-    input  rd_ctl_t                          i_rd,
-    input  logic                             i_rd_en,
-    output logic    [IN_ADDR_W-1:0]          o_sys_addr,
-    output logic    [IN_ADDR_W-1:0]          o_par_addr,
-    input  logic    [  N_LANES-1:0][SYS_W:0] i_sys,
-    input  logic    [  N_LANES-1:0][PAR_W:0] i_par,
-    input  fw_ctl_t                          i_fw,
-    input  bw_ctl_t                          i_bw,
-    input  wr_ctl_t                          i_wr,
-    output wr_ctl_t                          o_wr_done,
-    output logic    [  N_LANES-1:0]          o_wr_bits,
-    output logic                             o_parity_error,
-    input  logic                             i_inject_ext,
-    output logic                             o_injected_ext
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_flush,
+    input  logic    [   LANE_W-1:0]         i_mask,
+    input  logic    [  SCALE_W-1:0]         i_scale,
+    input  sm_vec_t [  N_TYPES-1:0]         i_tail_beta,
+    input  rd_ctl_t                         i_rd,
+    output logic    [IN_ADDR_W-1:0]         o_in_addr,
+    input  logic    [  N_LANES-1:0][IN_W:0] i_in,
+    input  fw_ctl_t                         i_fw,
+    input  bw_ctl_t                         i_bw,
+    input  wr_ctl_t                         i_wr,
+    output wr_ctl_t                         o_wr_done,
+    output logic    [  N_LANES-1:0]         o_wr_bits,
+    output logic                            o_parity_error,
+    input  logic                            i_inject_ext,
+    output logic                            o_injected_ext
 );
 
   localparam int EXT_WORD_W = N_LANES * (EXT_W + 1);
+  localparam int SYS_WORD_W = N_LANES * (LLR_W + 1);
   localparam int STEP_W = $bits(step_t);
   localparam int WBUF_DEPTH = N_SLOTS * WIN;
   localparam int WBUF_ADDR_W = $clog2(WBUF_DEPTH);
@@ -62,11 +60,15 @@ module mh_tdec_core
     for (int j = 0; j < N_LANES; j++) active[j] = (LANE_W + 1)'(j) <= (LANE_W + 1)'(i_mask);
   end
 
-  // read of the input and extrinsic memories, every engine at one offset
+  // Every engine reads the input memory of its own bank at the natural offset. The systematic
+  // values reach the interleaved half-iterations through a copy in offset order, written by the
+  // first half-iteration, so that a one-port input memory serves one address per cycle.
   logic [EXT_WORD_W-1:0] ext_rdata;
+  logic [SYS_WORD_W-1:0] sys_rdata;
+  logic                  ext_re;
 
-  assign o_sys_addr = IN_ADDR_W'(i_rd.addr.off >> 2);
-  assign o_par_addr = IN_ADDR_W'(i_rd.t >> 2);
+  assign o_in_addr = IN_ADDR_W'(i_rd.t >> 2);
+  assign ext_re = i_rd.valid && i_rd.use_ext;
 
   rd_ctl_t r1_r;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -84,31 +86,61 @@ module mh_tdec_core
   end
 
   // crossbar and a-priori sums
-  step_t [N_LANES-1:0] r2_step_r;
-  logic                r2_bad_r;
+  step_t    [N_LANES-1:0] r2_step_r;
+  llr_t     [N_LANES-1:0] r2_sys_r;
+  logic                   r2_bad_r;
+  in_word_t [N_LANES-1:0] in_word;
+
+  always_comb begin
+    for (int j = 0; j < N_LANES; j++) in_word[j] = in_word_t'(i_in[j][IN_W-1:0]);
+  end
 
   always_ff @(posedge i_clk) begin
     logic bad;
     bad = 1'b0;
     for (int j = 0; j < N_LANES; j++) begin
       logic [LANE_W-1:0] bank;
+      llr_t              ys_own;
       llr_t              ys;
       ext_t              ext;
       llr_t              yp;
-      bank = r1_r.addr.bank[j];
-      ys   = i_sys[bank][32'(r1_r.addr.off[1:0])*LLR_W+:LLR_W];
-      ext  = r1_r.use_ext ? ext_rdata[32'(bank)*(EXT_W+1)+:EXT_W] : '0;
-      yp   = i_par[j][(2*32'(r1_r.t[1:0])+32'(r1_r.interleaved))*LLR_W+:LLR_W];
+      bank   = r1_r.addr.bank[j];
+      ys_own = in_word[j].sys[r1_r.t[1:0]];
+      ys     = r1_r.use_ext ? sys_rdata[32'(bank)*(LLR_W+1)+:LLR_W] : ys_own;
+      ext    = r1_r.use_ext ? ext_rdata[32'(bank)*(EXT_W+1)+:EXT_W] : '0;
+      yp     = in_word[j].par[r1_r.t[1:0]][r1_r.interleaved];
       r2_step_r[j] <= '{s: SUM_W'(ys) + SUM_W'(ext), p: yp};
+      r2_sys_r[j]  <= active[j] ? ys_own : '0;
       if (active[j]) begin
-        if (^i_sys[j] || ^i_par[j]) bad = 1'b1;
+        if (^i_in[j]) bad = 1'b1;
         if (r1_r.use_ext && ^ext_rdata[32'(j)*(EXT_W+1)+:EXT_W+1]) bad = 1'b1;
+        if (r1_r.use_ext && ^sys_rdata[32'(j)*(LLR_W+1)+:LLR_W+1]) bad = 1'b1;
       end
     end
     r2_bad_r <= r1_r.valid && bad;
   end
 
   assign o_parity_error = r2_bad_r;
+
+  // systematic copy in offset order, one lane per bank
+  logic [N_LANES-1:0][LLR_W:0] sys_wdata;
+
+  always_comb begin
+    for (int j = 0; j < N_LANES; j++) sys_wdata[j] = {^r2_sys_r[j], r2_sys_r[j]};
+  end
+
+  mh_ram_1r1w #(
+      .WIDTH(SYS_WORD_W),
+      .DEPTH(SEG_MAX)
+  ) u_sys (
+      .i_clk  (i_clk),
+      .i_we   (r2_r.valid && !r2_r.use_ext),
+      .i_waddr(EXT_ADDR_W'(r2_r.t)),
+      .i_wdata(sys_wdata),
+      .i_re   (ext_re),
+      .i_raddr(EXT_ADDR_W'(i_rd.addr.off)),
+      .o_rdata(sys_rdata)
+  );
 
   // stored metrics, per lane and half-iteration kind
   sm_vec_t [N_TYPES-1:0][N_LANES-1:0] fwd_hand_r;
@@ -353,7 +385,7 @@ module mh_tdec_core
       .i_we   (w_r.valid),
       .i_waddr(EXT_ADDR_W'(w_r.addr.off)),
       .i_wdata(w_word_r),
-      .i_re   (i_rd_en && i_rd.use_ext),
+      .i_re   (ext_re),
       .i_raddr(EXT_ADDR_W'(i_rd.addr.off)),
       .o_rdata(ext_rdata)
   );

@@ -25,10 +25,9 @@ module mh_tdec_input
     output logic                                                 o_dec_buf,
     input  logic                                                 i_release,
     input  logic                                                 i_rd_en,
-    input  logic      [  IN_ADDR_W-1:0]                          i_sys_addr,
-    input  logic      [  IN_ADDR_W-1:0]                          i_par_addr,
-    output logic      [    N_LANES-1:0][           SYS_W:0]      o_sys,
-    output logic      [    N_LANES-1:0][           PAR_W:0]      o_par,
+    input  logic      [     LANE_W-1:0]                          i_rd_mask,
+    input  logic      [  IN_ADDR_W-1:0]                          i_rd_addr,
+    output logic      [    N_LANES-1:0][            IN_W:0]      o_word,
     output logic      [N_JOB_SLOTS-1:0]                          o_busy,
     output logic      [            1:0]                          o_used
 );
@@ -114,25 +113,20 @@ module mh_tdec_input
   // Steps are collected into words aligned to each bank's first step. A group of four that
   // ends one bank and starts the next writes the first bank now; a bank's last partial word
   // that would need a second write in one cycle is held one cycle in the deferred register.
-  typedef struct packed {
-    llr_t [STEPS_PER_BEAT-1:0] sys;
-    llr_t [STEPS_PER_BEAT-1:0][1:0] par;
-  } word_t;
-
-  word_t acc_r;
+  in_word_t acc_r;
   logic [1:0] fill_r;
   logic [1:0] fill_base;
-  word_t [2*STEPS_PER_BEAT-1:0] lanes;
+  in_word_t [2*STEPS_PER_BEAT-1:0] lanes;
   logic [OFF_W-1:0] remaining;
   logic [2:0] n_cur;
   logic bank_end;
   logic [3:0] total;
-  word_t now_word;
-  word_t next_acc;
+  in_word_t now_word;
+  in_word_t next_acc;
   logic [1:0] next_fill;
   logic now_we;
   logic def_set;
-  word_t def_word;
+  in_word_t def_word;
 
   assign fill_base = fresh ? '0 : fill_r;
   assign remaining = m_load_r - off_base;
@@ -140,7 +134,7 @@ module mh_tdec_input
   assign n_cur     = bank_end ? 3'(remaining) : 3'(STEPS_PER_BEAT);
   assign total     = 4'(fill_base) + 4'(n_cur);
 
-  // word_t is used lane by lane below, lanes[l].sys[0] and lanes[l].par[0] carry lane l
+  // in_word_t is used lane by lane below, lanes[l].sys[0] and lanes[l].par[0] carry lane l
   always_comb begin
     for (int l = 0; l < 2 * STEPS_PER_BEAT; l++) lanes[l] = '0;
     for (int l = 0; l < STEPS_PER_BEAT; l++) begin
@@ -189,12 +183,12 @@ module mh_tdec_input
     if (store) loading_slot_r <= i_dec_hdr.slot;
   end
 
-  logic                  def_valid_r;
-  logic                  def_buf_r;
-  logic  [   LANE_W-1:0] def_bank_r;
-  logic  [IN_ADDR_W-1:0] def_addr_r;
-  word_t                 def_word_r;
-  logic                  data_beat;
+  logic                     def_valid_r;
+  logic                     def_buf_r;
+  logic     [   LANE_W-1:0] def_bank_r;
+  logic     [IN_ADDR_W-1:0] def_addr_r;
+  in_word_t                 def_word_r;
+  logic                     data_beat;
 
   assign data_beat = store && !i_dec.last;
 
@@ -283,61 +277,48 @@ module mh_tdec_input
   assign o_tail    = tail_r;
   assign o_dec_buf = dec_buf_r;
 
-  // one single-port memory per bank, buffer and plane
-  logic [N_BUFS-1:0][N_LANES-1:0][SYS_W:0] sys_rdata;
-  logic [N_BUFS-1:0][N_LANES-1:0][PAR_W:0] par_rdata;
+  // One single-port memory per bank and buffer holds four steps of all three planes. The
+  // decoder reads the buffer it decodes at one offset in every bank, and the load writes the
+  // other one.
+  logic [ N_BUFS-1:0][N_LANES-1:0][IN_W:0] rdata;
+  logic [ N_BUFS-1:0][N_LANES-1:0]         clash;
   logic                                    rd_buf_r;
-  logic [ SYS_W-1:0]                       now_sys;
-  logic [ PAR_W-1:0]                       now_par;
-  logic [ SYS_W-1:0]                       def_sys;
-  logic [ PAR_W-1:0]                       def_par;
-  logic                                    sys_write;
+  logic                                    write;
 
-  assign now_sys = now_word.sys;
-  assign now_par = now_word.par;
-  assign def_sys = def_word_r.sys;
-  assign def_par = def_word_r.par;
-  assign sys_write = (data_beat && now_we) || def_valid_r;
-  assign o_injected = sys_write && inject_r;
+  logic [N_LANES-1:0]                      bank_on;
+
+  assign write = (data_beat && now_we) || def_valid_r;
+  assign o_injected = write && inject_r;
+
+  always_comb begin
+    for (int n = 0; n < N_LANES; n++) bank_on[n] = (LANE_W + 1)'(n) <= (LANE_W + 1)'(i_rd_mask);
+  end
 
   for (genvar b = 0; b < N_BUFS; b++) begin : g_buf
     for (genvar n = 0; n < N_LANES; n++) begin : g_bank
-      logic                 now_hit;
-      logic                 def_hit;
-      logic                 reading;
-      logic [IN_ADDR_W-1:0] waddr;
-      logic [      SYS_W:0] sys_wdata;
-      logic [      PAR_W:0] par_wdata;
+      logic                     now_hit;
+      logic                     def_hit;
+      logic                     reading;
+      logic     [IN_ADDR_W-1:0] waddr;
+      in_word_t                 wdata;
 
       assign now_hit = data_beat && now_we && (load_buf_r == 1'(b)) && (bank_base == LANE_W'(n));
       assign def_hit = def_valid_r && (def_buf_r == 1'(b)) && (def_bank_r == LANE_W'(n));
-      assign reading = i_rd_en && (dec_buf_r == 1'(b));
+      assign reading = i_rd_en && (dec_buf_r == 1'(b)) && bank_on[n];
       assign waddr = now_hit ? IN_ADDR_W'(off_base >> 2) : def_addr_r;
-      assign sys_wdata = now_hit ? {(^now_sys) ^ inject_r, now_sys} : {(^def_sys) ^ inject_r, def_sys};
-      assign par_wdata = now_hit ? {^now_par, now_par} : {^def_par, def_par};
+      assign wdata = now_hit ? now_word : def_word_r;
+      assign clash[b][n] = reading && (now_hit || def_hit);
 
       mh_ram_sp #(
-          .WIDTH(SYS_W + 1),
+          .WIDTH(IN_W + 1),
           .DEPTH(IN_DEPTH)
-      ) u_sys (
+      ) u_mem (
           .i_clk  (i_clk),
           .i_en   (now_hit || def_hit || reading),
           .i_we   (now_hit || def_hit),
-          .i_addr ((now_hit || def_hit) ? waddr : i_sys_addr),
-          .i_wdata(sys_wdata),
-          .o_rdata(sys_rdata[b][n])
-      );
-
-      mh_ram_sp #(
-          .WIDTH(PAR_W + 1),
-          .DEPTH(IN_DEPTH)
-      ) u_par (
-          .i_clk  (i_clk),
-          .i_en   (now_hit || def_hit || reading),
-          .i_we   (now_hit || def_hit),
-          .i_addr ((now_hit || def_hit) ? waddr : i_par_addr),
-          .i_wdata(par_wdata),
-          .o_rdata(par_rdata[b][n])
+          .i_addr ((now_hit || def_hit) ? waddr : i_rd_addr),
+          .i_wdata({(^wdata) ^ inject_r, wdata}),
+          .o_rdata(rdata[b][n])
       );
     end
   end
@@ -346,8 +327,7 @@ module mh_tdec_input
     rd_buf_r <= dec_buf_r;
   end
 
-  assign o_sys = sys_rdata[rd_buf_r];
-  assign o_par = par_rdata[rd_buf_r];
+  assign o_word = rdata[rd_buf_r];
 
   // slots held and buffers in use
   always_comb begin
@@ -381,6 +361,8 @@ module mh_tdec_input
   a_bank_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_beat |-> 32'(bank_base) < N_LANES && off_base < m_size);
+  a_read_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clash == '0);
   a_word_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_beat |-> 32'(off_base >> 2) < IN_DEPTH);

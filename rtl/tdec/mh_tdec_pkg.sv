@@ -26,6 +26,7 @@ package mh_tdec_pkg;
   // input memory words of four trellis steps
   localparam int SYS_W = STEPS_PER_BEAT * LLR_W;
   localparam int PAR_W = STEPS_PER_BEAT * 2 * LLR_W;
+  localparam int IN_W = SYS_W + PAR_W;
 
   localparam logic signed [SM_W-1:0] SM_NEG = -SM_W'(512);
   localparam logic signed [LLR_W-1:0] LLR_STRONG_ZERO = LLR_W'(LLR_MAX);
@@ -35,6 +36,12 @@ package mh_tdec_pkg;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [EXT_W-1:0] ext_t;
+
+  // input memory word, systematic and both parity values of four steps
+  typedef struct packed {
+    llr_t [STEPS_PER_BEAT-1:0] sys;
+    llr_t [STEPS_PER_BEAT-1:0][1:0] par;
+  } in_word_t;
 
   // one step of a lane, a-priori sum and parity
   typedef struct packed {
