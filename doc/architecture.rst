@@ -212,12 +212,24 @@ block overlaps the previous block.
 
 The input memory has two buffers, one loading from mh_harq at four steps per
 cycle while the other is decoded. Each buffer has one single-port memory per
-bank, with words of four steps aligned to the bank's first step. A
-realignment register per bank takes the group of four that straddles two
-banks when M is not a multiple of 4. The systematic plane is read through the
-crossbar and the parity planes are read directly. The extrinsic memory holds
-one 16-lane word per offset (384 words of sixteen 8-bit values and a parity bit
-per lane), read and written at full rate on register-file macros.
+bank of 96 words, and a word holds the systematic and both parity values of
+four steps with one parity bit (73 bits). Words are aligned to the bank's first
+step, and a realignment register per bank takes the group of four that
+straddles two banks when M is not a multiple of 4. In both half-iterations
+every engine reads its own bank at offset ``t``, so each memory sees at most
+one address per cycle, and the load never writes the buffer being decoded.
+
+The interleaved half-iteration also needs ``ys(pi(i))``, at another offset in
+the same cycle, which a single-port memory cannot give. The first
+half-iteration of a block therefore copies the systematic values it reads into
+the systematic memory, which holds one 16-lane word per offset (384 words of
+sixteen 6-bit values and a parity bit per lane). Every later half-iteration
+takes ``ys`` from that copy, through the crossbar, at the offset of the
+extrinsic read. The extrinsic memory has the same layout with sixteen 8-bit
+values and a parity bit per lane. Both are read and written at full rate on
+register-file macros. The decoder reads a memory only for a step that it
+issues and only in the banks of the block's engines, so no word is read
+before it has been written.
 
 Each engine computes one trellis step per cycle. All engines of a block run in
 lockstep, so the decoder is one sequencer with sixteen datapath lanes. Each
@@ -324,9 +336,9 @@ received LLRs outside the fillers are all zero is never stopped early and
 reports a failing CRC and the all-zero flag.
 
 The watchdog counts the cycles of a code block from its first read and ends
-the block when it reaches ``DEC_WATCHDOG``. A parity error in the input or
-extrinsic memory, or the watchdog, ends the code block at once and makes mh_ctl
-kill the job. A kill of the job in decode, or a HARQ rerun of the block being
+the block when it reaches ``DEC_WATCHDOG``. A parity error in the input,
+systematic or extrinsic memory, or the watchdog, ends the code block at once
+and makes mh_ctl kill the job. A kill of the job in decode, or a HARQ rerun of the block being
 loaded, discards the block.
 
 The prologue, the trained segment-end metric, the rounding of the extrinsic
