@@ -98,9 +98,9 @@ def main():
     cycles = [outputs[i][3] for i in order]
     if cycles != sorted(cycles):
         failures.append("blocks left out of order: %s" % order)
-    if sorted(injected) != ["ext", "input"]:
-        failures.append("parity injections acknowledged: %s, expected one input and one ext"
-                        % injected)
+    if sorted(injected) != ["ext", "input", "sys"]:
+        failures.append("parity injections acknowledged: %s, expected one input, one ext and one "
+                        "sys" % injected)
 
     # steady-state period, back to back at six iterations without early stop
     groups = {}

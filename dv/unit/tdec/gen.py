@@ -20,10 +20,11 @@ CAP = 6
 SCALE = 6
 WATCHDOG = 0xFFFFF
 EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait",
-          "restart"]
+          "restart", "parity_sys"]
 KILL_TIMEOUT = 2
 KILL_PARITY = 3
-ERROR_REASON = {"parity_input": KILL_PARITY, "parity_ext": KILL_PARITY, "timeout": KILL_TIMEOUT}
+ERROR_REASON = {"parity_input": KILL_PARITY, "parity_ext": KILL_PARITY, "parity_sys": KILL_PARITY,
+                "timeout": KILL_TIMEOUT}
 KILLED = ("kill", "kill_load", "kill_wait")
 # events that need the decoder idle when the block arrives
 ALONE = ("parity_ext", "kill", "timeout")
@@ -133,6 +134,8 @@ def block_list():
     add(make("parity_input", 528, HIGH, 60, event="parity_input"))
     add(make("after_parity", 528, HIGH, 61, c=2, cb=1))
     add(make("parity_ext", 1008, HIGH, 62, early=0, event="parity_ext"))
+    add(make("parity_sys", 6144, HIGH, 75, early=0, event="parity_sys"))
+    add(make("after_parity_sys", 2240, HIGH, 76))
     add(make("timeout", 1008, HIGH, 63, early=0, event="timeout", watchdog=500))
     add(make("kill", 2240, HIGH, 64, early=0, event="kill", kill_delay=600))
     add(make("after_kill", 104, HIGH, 65))

@@ -14,6 +14,11 @@ module tb_tdec;
   localparam int EV_KILL_LOAD = 5;
   localparam int EV_KILL_WAIT = 6;
   localparam int EV_RESTART = 7;
+  localparam int EV_PARITY_SYS = 8;
+  // cycles into the second half-iteration before the systematic copy is corrupted, after the
+  // last copy write of the first one
+  localparam int SYS_FLIP_DELAY = 4;
+  localparam int SYS_DEPTH = K_MAX / N_ENGINES;
   localparam int KILL_WAIT_DELAY = 8;
   // mh_ctl answers a decoder error with a kill of the job a few cycles later
   localparam int ERROR_KILL_DELAY = 4;
@@ -421,6 +426,31 @@ module tb_tdec;
     end
     if (i_rst_n && injected_input) $fwrite(fd_out, "INJECT input %0d\n", cycle);
     if (i_rst_n && injected_ext) $fwrite(fd_out, "INJECT ext %0d\n", cycle);
+  end
+
+  // A soft error in the systematic copy: once the block's second half-iteration reads, the
+  // stored parity bit of lane 0 is flipped in every word, so its first read must fail.
+  int sys_flip_count;
+  bit sys_flipped[MAX_BLOCKS];
+
+  initial sys_flip_count = 0;
+
+  always @(negedge i_clk) begin
+    int b;
+    if (i_rst_n && u_dut.u_seq.rd_active_r && u_dut.u_seq.rd_half_r == 2) begin
+      b = slot_block[u_dut.hdr_r.slot];
+      if (blk_event[b] == EV_PARITY_SYS && !sys_flipped[b]) begin
+        sys_flip_count++;
+        if (sys_flip_count == SYS_FLIP_DELAY) begin
+          for (int o = 0; o < SYS_DEPTH; o++) begin
+            u_dut.u_core.u_sys.mem_r[o][LLR_W] = ~u_dut.u_core.u_sys.mem_r[o][LLR_W];
+          end
+          sys_flipped[b] = 1'b1;
+          sys_flip_count = 0;
+          $fwrite(fd_out, "INJECT sys %0d\n", cycle);
+        end
+      end
+    end
   end
 
   // output collection
