@@ -284,11 +284,16 @@ module mh_tdec_input
   logic [ N_BUFS-1:0][N_LANES-1:0]         clash;
   logic                                    rd_buf_r;
   logic                                    write;
-
+  logic                                    now_parity;
+  logic                                    def_parity;
   logic [N_LANES-1:0]                      bank_on;
 
   assign write = (data_beat && now_we) || def_valid_r;
   assign o_injected = write && inject_r;
+
+  // parity ahead of the bank select, which waits for the kill compare
+  assign now_parity = (^now_word) ^ inject_r;
+  assign def_parity = (^def_word_r) ^ inject_r;
 
   always_comb begin
     for (int n = 0; n < N_LANES; n++) bank_on[n] = (LANE_W + 1)'(n) <= (LANE_W + 1)'(i_rd_mask);
@@ -296,17 +301,17 @@ module mh_tdec_input
 
   for (genvar b = 0; b < N_BUFS; b++) begin : g_buf
     for (genvar n = 0; n < N_LANES; n++) begin : g_bank
-      logic                     now_hit;
-      logic                     def_hit;
-      logic                     reading;
-      logic     [IN_ADDR_W-1:0] waddr;
-      in_word_t                 wdata;
+      logic                 now_hit;
+      logic                 def_hit;
+      logic                 reading;
+      logic [IN_ADDR_W-1:0] waddr;
+      logic [       IN_W:0] wdata;
 
       assign now_hit = data_beat && now_we && (load_buf_r == 1'(b)) && (bank_base == LANE_W'(n));
       assign def_hit = def_valid_r && (def_buf_r == 1'(b)) && (def_bank_r == LANE_W'(n));
       assign reading = i_rd_en && (dec_buf_r == 1'(b)) && bank_on[n];
       assign waddr = now_hit ? IN_ADDR_W'(off_base >> 2) : def_addr_r;
-      assign wdata = now_hit ? now_word : def_word_r;
+      assign wdata = now_hit ? {now_parity, now_word} : {def_parity, def_word_r};
       assign clash[b][n] = reading && (now_hit || def_hit);
 
       mh_ram_sp #(
@@ -317,7 +322,7 @@ module mh_tdec_input
           .i_en   (now_hit || def_hit || reading),
           .i_we   (now_hit || def_hit),
           .i_addr ((now_hit || def_hit) ? waddr : i_rd_addr),
-          .i_wdata({(^wdata) ^ inject_r, wdata}),
+          .i_wdata(wdata),
           .o_rdata(rdata[b][n])
       );
     end
