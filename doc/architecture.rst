@@ -317,14 +317,20 @@ Stopping and results
 ~~~~~~~~~~~~~~~~~~~~
 
 Hard decisions are written every half-iteration in natural order, through the
-same crossbar, into one of three decision buffers in rotation. Each buffer is
-sixteen lane arrays of at most 384 bits, so no decision array reaches the size
-of a macro. The CRC engine reads a finished half-iteration's buffer 16 bits
-per cycle in natural order and checks the CB CRC with polynomial B (C > 1, over
-the whole block) or the TB CRC with polynomial A (C = 1, over the block after
-its fillers). At M = 384 that read takes as long as a half-iteration, so its
-verdict arrives while the half-iteration after next is already writing, and
-that is why two buffers are not enough.
+same crossbar, into one of three decision buffers in rotation. The CRC engine
+reads a finished half-iteration's buffer 16 bits per cycle in natural order and
+checks the CB CRC with polynomial B (C > 1, over the whole block) or the TB CRC
+with polynomial A (C = 1, over the block after its fillers). At M = 384 that
+read takes as long as a half-iteration, so its verdict arrives while the
+half-iteration after next is already writing, and that is why two buffers are
+not enough.
+
+The three buffers (18,432 bits) are held in flip-flops, sixteen lane arrays of
+384 bits each. A write places one bit in each of the sixteen banks at one
+offset, in QPP order during the interleaved half-iteration, while a read takes
+16 consecutive offsets of one bank. A macro word can be laid out for one of the
+two accesses only, and the other would need a transposition of the whole
+buffer, so the decision buffers stay off the macros.
 
 With early stop on, the first half-iteration ``h`` whose decisions pass ends
 the block. The half-iteration in flight is cancelled, the output is read from
