@@ -172,9 +172,9 @@ section is silent, the usual LTE rule applies.
    * - scrambling
      - ``c(n)`` the length-31 Gold sequence with ``Nc = 1600``; ``c_init = SEED[SEED_IDX] xor (SUBFRAME << 9)`` on 31 bits; bit ``i`` of the job's ``G`` coded bits is inverted where ``c(i) = 1``
    * - TB CRC
-     - 24 bits from polynomial A over the TB bits, register zero at start, no final inversion, first TB bit first
+     - 24 bits from polynomial A over the TB bits, register at ``CRC_INIT_A`` at start, no final inversion, first TB bit first
    * - segmentation
-     - LTE rule with ``Z = 6144``; code block CRC from polynomial B when ``C > 1``, computed over the code block's filler and data bits; ``F`` filler bits of value 0 at the start of code block 0
+     - LTE rule with ``Z = 6144``; code block CRC from polynomial B when ``C > 1``, register at ``CRC_INIT_B`` at start, computed over the code block's filler and data bits; ``F`` filler bits of value 0 at the start of code block 0
    * - turbo code
      - two 8-state RSC encoders, feedback ``1+D^2+D^3``, feedforward ``1+D+D^3``, QPP interleaver ``pi(i) = (f1*i + f2*i^2) mod K`` from the ``QPP`` table, each encoder terminated separately; streams ``d0``, ``d1``, ``d2`` of ``K+4`` bits with the LTE tail arrangement
    * - rate matching
@@ -912,6 +912,16 @@ write to it is ignored.
      - RW
      - 0x800063
      - the same for polynomial B
+   * - 0x0208
+     - ``CRC_INIT_A``
+     - RW
+     - 0xFFFFFF
+     - bits 23:0, register contents before the first message bit for polynomial A, coefficients of ``D^23`` to ``D^0``
+   * - 0x020C
+     - ``CRC_INIT_B``
+     - RW
+     - 0xFFFFFF
+     - the same for polynomial B
    * - 0x0210 + 4v
      - ``RV_COL[v]``
      - RW
@@ -935,17 +945,29 @@ write to it is ignored.
 
 The block size of index ``i`` is ``40 + 8i`` for ``i < 60``, ``528 + 16(i - 60)``
 for ``i < 92``, ``1056 + 32(i - 92)`` for ``i < 124`` and ``2112 + 64(i - 124)``
-otherwise. The CRC polynomial registers reset to the LTE polynomials; the
-other tables hold unknown values after reset and must be written before
-``CTRL.ENABLE`` is set.
+otherwise. The CRC polynomial registers reset to the LTE polynomials and the
+start values to all ones; the other tables hold unknown values after reset and
+must be written before ``CTRL.ENABLE`` is set.
+
+Every CRC, computed or checked, starts from the start value of its
+polynomial: the TB CRC over the TB bits and the code block CRC over the
+filler and data bits. A check over message and CRC bits leaves zero, and a
+non-zero start value makes a block of all-zero decisions fail it. A
+polynomial must have its ``D^0`` coefficient set, because the decoder checks a
+single code block from the value that reaches the start value after the
+leading filler bits.
 
 Concurrent requests
 -------------------
 
 * A table written while jobs are in flight: a job or code block that has
   already started may use old or new entries, and nothing else is affected.
-  The host writes the tables while no job is in a slot. A polynomial write
-  takes 32 cycles to reach the CRC engines.
+  The host writes the tables while no job is in a slot. A polynomial or
+  start value write takes 32 cycles to reach the CRC engines, and a CRC
+  computed or checked while it does has an undefined result. A polynomial
+  with ``D^0`` clear makes every single code block with fillers fail the
+  decoder's early-stop check, so such a block runs to the iteration cap and
+  its status follows the TB CRC of mh_crc.
 * A carrier's CP lengths and ``TOFF`` take effect at its next marker.
   ``NCO_FREQ`` takes effect at the next symbol read from the ring, so the
   symbol in progress keeps the old frequency. Clearing ``ENABLE`` stops the
