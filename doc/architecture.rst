@@ -359,7 +359,12 @@ The three buffers (18,432 bits) are held in flip-flops, sixteen lane arrays of
 offset, in QPP order during the interleaved half-iteration, while a read takes
 16 consecutive offsets of one bank. A macro word can be laid out for one of the
 two accesses only, and the other would need a transposition of the whole
-buffer, so the decision buffers stay off the macros.
+buffer, so the decision buffers stay off the macros. This is not the cheaper
+choice in area. Synthesized alone (``make synth UNIT=mh_tdec_hard``), the
+buffers with their read multiplexers and the CRC check take 106,327 cells,
+18,770 flip-flops and about 15,000 square micrometres, while the same bits on
+the macros that the RAM view picks (six fakeram7_256x32) would take about
+2,100 square micrometres before any transposition logic.
 
 With early stop on, the first half-iteration ``h`` whose decisions pass ends
 the block. The half-iteration in flight is cancelled, the output is read from
