@@ -12,13 +12,15 @@ TOP_PARAMS ?=
 
 all: lint test elab
 
-# one unit test: dv/unit/$(T)/tb_$(T).sv, optional gen.py before and check.py after
+# one unit test: dv/unit/$(T)/tb_$(T).sv, optional gen.py before and check.py after, and the
+# plusargs of an optional dv/unit/$(T)/plusargs file
 unit:
 	@mkdir -p $(BUILD)/unit/$(T)
 	@if [ -f dv/unit/$(T)/gen.py ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
 	$(VERILATOR) $(VFLAGS) -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) --top-module tb_$(T) \
 	  -Mdir $(BUILD)/unit/$(T)/obj > $(BUILD)/unit/$(T)/build.log 2>&1 || (tail -30 $(BUILD)/unit/$(T)/build.log; exit 1)
-	cd $(BUILD)/unit/$(T) && ./obj/Vtb_$(T) +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) | tee sim.log
+	cd $(BUILD)/unit/$(T) && ./obj/Vtb_$(T) +verilator+rand+reset+2 +verilator+seed+1 \
+	  $(shell cat dv/unit/$(T)/plusargs 2>/dev/null) $(PLUSARGS) | tee sim.log
 	@grep -q "TEST PASSED" $(BUILD)/unit/$(T)/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/unit/$(T)/sim.log
 	@if [ -f dv/unit/$(T)/check.py ]; then $(PYTHON) dv/unit/$(T)/check.py $(BUILD)/unit/$(T); fi
 

@@ -634,8 +634,14 @@ Budgets
      - 2,048 entries
      - single-port
    * - decoder input
-     - 2 x 6,148 x 18 bits plus parity
+     - 2 x 16 x 96 x 73 bits (four steps of three 6-bit planes and a parity bit)
      - single-port per bank and buffer
+   * - decoder systematic copy
+     - 384 x 16 x 7 bits
+     - one-read-one-write, one 16-lane word per offset
+   * - decoder decisions
+     - 3 x 6,144 bits
+     - flip-flops
    * - encoder bit buffers
      - 2 x 6,144 bits, held as 16-bit words and as two 8-bit banks
      - single-port per copy and buffer

@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C9 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C12 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros and the hold rule of the internal
 handshakes) and from the closure of the functional findings. The last column
@@ -201,3 +201,18 @@ names the test or run that covers each case, or says that none does yet.
      - minor
      - mh_harq reports per slot whether a block was combined with stored data, and RETX follows it.
      - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``
+   * - C10
+     - The decoder input memory holds 16 x 96 words of four steps, 6,144 steps, so the four tail steps of K = 6,144 (twelve soft values that drive the last engine's segment end) have no stated place or parity.
+     - minor
+     - Open: the decoder section does not yet say where the tail steps are held and whether they carry parity.
+     - none yet
+   * - C11
+     - With the legal table ``f1 = 385``, ``f2 = 384`` the bound ``M + 2W + 32`` per half-iteration holds only if the forward prologue window is read top-down, chasing the backward writes; ascending reads cost ``M + 3W + p``, 6,144 cycles per block.
+     - minor
+     - Open in the text: the decoder section does not state the prologue's read order. The measured cycles with that table meet the bound.
+     - ``make unit T=tdec`` (5,583 cycles per block with that table, limit 6,134)
+   * - C12
+     - Random traffic, seed 14: a 256QAM job of three code blocks under 50 % memory backpressure completes OK with every CRC passing, but the last two beats of its output differ from the model.
+     - serious
+     - Open: the cause is not found yet.
+     - ``make top T=random_14 NAME=random_14`` (fails)
