@@ -462,7 +462,7 @@ def case_files_follow_the_contract():
                 else:
                     assert row[3] == "P" and len(row) == 5 and row[4].isdigit(), (name, row)
             for row in rows("params.txt"):
-                assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "BACKPRESSURE",
+                assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "DRAM_LATENCY_MAX", "BACKPRESSURE",
                                   "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE", "CPL_LOG2",
                                   "RESET_AT_CYCLE", "RESET_WHEN_BUSY", "CASE_NOTE"), (name, row)
             for row in rows("expect.txt"):
@@ -519,6 +519,7 @@ def cases_expect_their_outcomes():
         "desc_error": [0, 4, 0, 0],
         "k528": [0, 0],
         "reduced_build": [0, 2, 2, 0],
+        "crc_zero_word": [0, 1, 1],
     }
     wanted_flags = {
         "harq_write_error": [0x02, 0x04, 0x04],
@@ -526,13 +527,13 @@ def cases_expect_their_outcomes():
         "desc_error": [0x04, 0x00, 0x04, 0x04],
         "qam16": [0x04],
         "qam64": [0x04],
-        "abort_waiting": [0x00, 0x00, 0x00, 0x00, 0x04],
+        "abort_waiting": [0x00, 0x00, 0x04, 0x00, 0x04],
         "late_waiting": [0x00, 0x00, 0x04],
-        "late_old_subframe": [0x00, 0x04],
+        "late_old_subframe": [0x04, 0x04],
         "flush_owned": [0x00, 0x08, 0x04],
         "disable_reenable": [0x04, 0x10, 0x04],
         "muted": [0x44],
-        "lost_marker": [0x00, 0x04],
+        "lost_marker": [0x04, 0x04],
         "fetch_error": [0x00, 0x01],
         "cpl_write_error": [0x24, 0x04],
         "multi_job_subframe": [0x04] * 3,
@@ -540,6 +541,7 @@ def cases_expect_their_outcomes():
         "late_decoding": [0x04, 0x00, 0x04],
         "retx_after_fetch_flush": [0x00, 0x01, 0x04],
         "reset_busy": [0x00, 0x00, 0x00, 0x00],
+        "crc_zero_word": [0x04, 0x04, 0x04],
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
     with tempfile.TemporaryDirectory() as folder:
