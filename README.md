@@ -34,28 +34,38 @@ The specification is `doc/interface.rst`, the design is described in
 - The turbo decoder at sixteen engines: run-time parallelism from K, QPP
   banking with a crossbar, forward prologue and trained segment ends, early
   stop on the code block or TB CRC, iteration cap, watchdog, parity on the
-  input and extrinsic memories. It equals the bit-exact fixed-point model
-  (`dv/model/tdec_fixed.py`) in every decision, iteration count and CRC result
-  of its unit test and of the BLER run.
+  input and extrinsic memories, and its input memory on one-port macros (one
+  array per bank and buffer holding all three planes). It equals the bit-exact
+  fixed-point model (`dv/model/tdec_fixed.py`) in every decision, iteration
+  count and CRC result of its unit test and of the BLER run.
+- CRC start values (`CRC_INIT_A`, `CRC_INIT_B`, all ones at reset) in every CRC
+  engine, so a code block that decodes to all zeros fails its CRC.
+- The inverse DFT changes its size between jobs without idle output: every
+  symbol leaves its stage buffers at the latency of the largest size.
+- Every internal valid/ready handshake holds valid and data until ready or
+  until the job's kill, checked by an assertion on each one in `mh_bdm`.
 - Descriptor validation with each ILLEGAL kind rejected before it takes a slot
   or a process, PROCESS_BUSY, HARQ NEW, RETX and DISABLED modes, host flush,
   disable and enable, also on a process owned by a waiting job.
-- Every error path at the top level, each with its recovery figure and, where
-  a fault-free run exists, a comparison of every other job with that run:
-  carrier abort (also with a HARQ write-back in flight), deadlines while
-  waiting and during the decode, a subframe already gone from the RE store, a
-  bad subframe after a lost marker, a muted carrier, HARQ read and write-back
-  errors, parity errors in the staging buffer, the decoder input memory and
-  the extrinsic memory, the decoder watchdog, the iteration cap at 1 and 8,
-  output write, descriptor read and completion write errors.
+- Every error path at the top level, each with its recovery figure counted
+  from the event (for parity errors, the watchdog and the iteration cap, from
+  the unit's own flag, probed by the testbench) and a comparison of every
+  other job with a run without the fault: carrier abort (also with a HARQ
+  write-back in flight), deadlines while waiting and during the decode, a
+  subframe already gone from the RE store, a bad subframe after a lost marker,
+  a muted carrier, HARQ read and write-back errors, parity errors in the
+  staging buffer, the decoder input memory and the extrinsic memory, the
+  decoder watchdog, the iteration cap at 1 and 8, output write, descriptor
+  read and completion write errors.
 - The statistics counters (`STAT_JOBS`, `STAT_CRC_FAIL`, `STAT_KILLED`,
   `STAT_CB`), the `CAR_STATUS` overrun bit, the interrupt causes and the
   completion's noise and timing estimates checked against the model.
-- Random traffic on four carriers from fixed seeds: QPSK to 256QAM, every
-  legal M, one to four code blocks, RV 0 to 3, NEW, RETX and DISABLED
+- Random traffic on four carriers from eight fixed seeds: QPSK to 256QAM,
+  every legal M, one to four code blocks, RV 0 to 3, NEW, RETX and DISABLED
   processes, host flush, disable and enable, busy and illegal descriptors,
-  injected bus errors, late jobs and carrier aborts, at random memory latency
-  and backpressure, all against the model.
+  injected bus errors, late jobs, carrier aborts that hit jobs in flight,
+  memory latency drawn per burst and backpressure, with RETRIED and the mode
+  flags of killed jobs compared, all against the model.
 - Encode jobs through the forward-link encoder (`mh_enc`): every block size and
   redundancy version in its unit test, repetition past the circular buffer,
   bus errors on the TB read (INPUT_ERROR) and on an output write, kills in
@@ -70,99 +80,157 @@ The specification is `doc/interface.rst`, the design is described in
   the other jobs decode.
 - Every array above 4,096 bits sits behind a RAM wrapper whose simulation model
   behaves like its macro (data held between reads, unknown data on a read of a
-  word never written).
+  word never written, checked by one shared checker module).
+- SymbiYosys proofs of the bus, the process table, the ring writers, the
+  encode hand-over, the release of every HARQ lock on every exit of a job, and
+  three stages of the completion bound (`dv/formal/README.rst`). The HARQ
+  protocol models run in rumur.
+- 149 deliberate one-line faults across every unit, run as a mutant schema
+  (each row behind its own run-time select in a copy of the design).
+- Layout of `mh_bus` with the stock flow to a routed design that meets timing
+  at both corners, and gate-level runs of `mh_ctl`, `mh_crc` and `mh_bus`.
 
 ## Running
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy,
-Python 3 with NumPy and SciPy, and rumur for the protocol models. `.ci/run`
-installs SciPy when it is missing and runs lint, elaboration, the tests, the
-formal proofs and the mutants.
+Python 3 with NumPy and SciPy, rumur for the protocol models, Icarus Verilog
+for the reset check of a netlist, and the OpenROAD flow scripts with ASAP7 for
+synthesis and layout. `.ci/run` installs SciPy and rumur when they are missing
+and runs lint, elaboration, the tests, the formal proofs, the protocol models,
+the check of the RAM synthesis views and the mutants.
 
 | command | what it does |
 |---|---|
 | `make test` | every unit test, the model's self-test and every top-level case; prints `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
-| `make formal` | SymbiYosys proofs: bus routing and W order, process-table ownership, descriptor and completion ring order, encode hand-over (`dv/formal/README.rst`) |
+| `make formal` | SymbiYosys proofs and the broken copies that must fail (`dv/formal/README.rst`) |
 | `make model` | the two Murphi models of the HARQ protocol, and three broken copies that must fail |
+| `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
+| `make mutants-eqy` | the equivalence proofs of the rows listed in `dv/mutants_equivalent.txt` |
+| `make coverage` | the tests of `make test` with line, branch and cover-point coverage, a report per RTL folder (`dv/cover/README.rst`, outside CI) |
 | `make unit T=<name>` | one unit test from `dv/unit/<name>` |
 | `make top T=<name>` | one top-level case from `dv/top/tests.txt` |
 | `make bler-model` | the floating-point decoder's BLER near its 10 % point |
-| `make bler-rtl` | the RTL decoder at sixteen engines over 300 fixed-seed blocks at 0.43 dB, compared block by block with the fixed-point model (about four minutes, outside `make test`) |
-| `make fullload` | four carriers at 64QAM, full band, eight subframes of air time, with early stop on and off; worst completion latency and queue levels at each subframe boundary (about 12 minutes, outside `make test`) |
-| `make synth UNIT=<module>` | synthesis and slow-corner timing before placement with the OpenROAD flow scripts (`syn/README.rst`) |
+| `make bler-rtl` | the RTL decoder at sixteen engines over 300 fixed-seed blocks at 0.43 dB, compared block by block with the fixed-point model; fails above 45 block errors (outside CI) |
+| `make fullload` | four carriers at 64QAM, full band, eight subframes of air time, with early stop on and off; fails when a job completes later than 2 ms after its subframe's end or a queue grows (outside CI) |
+| `make synth UNIT=<module>` | synthesis and slow-corner timing before placement (`syn/README.rst`) |
+| `make synth-whole` | the glue of `mh_bdm` with the units as black boxes, linked with the unit netlists in OpenSTA |
+| `make pnr UNIT=<module>` | the stock flow from the RTL to the routed design, then the layout summary of both corners |
+| `make gls UNIT=<module>` | the unit's test on its synthesized netlist, and the reset check of the netlist from unknown state in Icarus |
+| `bash syn/ram/check/run.sh` | the RAM synthesis views against a reference memory |
 
 A top-level case is written by the reference model (`dv/model/mkcase.py`) and
 run by the testbench against a behavioral memory with 120 cycles of latency.
-Four random-traffic seeds (`random_1` to `random_4`) and one with encode jobs
-(`random_enc_1`) run in `make test`; another seed runs with
+Six random-traffic seeds (`random_1` to `random_6`) and two with encode jobs
+(`random_enc_1`, `random_enc_2`) run in `make test`; another seed runs with
 `make top T=random_<seed> NAME=random_<seed>`, and `random_enc_<seed>` mixes
-encode jobs in. Tests listed in `dv/known_failures.txt` fail without failing
-the run and are named in its output; the list is empty at present.
+encode jobs in. Tests and mutant rows listed in `dv/known_failures.txt` fail
+without failing the run and are named in its output, each with its reason.
 
 ## Measured results
 
-| figure | value | measured by |
-|---|---|---|
-| FFT against the rounded ideal | max error 1 LSB, SNR at least 52.8 dB for QAM at -26 dBFS | `make unit T=fft` |
-| Ingress derotation | SNR 67.0 dB | `make unit T=ingress` |
-| Reference generation, every legal M | max error 8.7e-4 | `make unit T=chest_zc` |
-| MMSE equalizer against NumPy | max error 0.97 LSB | `make unit T=eq` |
-| Inverse DFT, all 34 legal M | max error 2.02 LSB, SNR 71.2 dB | `make unit T=idft` |
-| Demapper against NumPy max-log | within 1 LSB | `make unit T=demap` |
-| Decoder cycles per block, 16 engines, six iterations, no early stop, back to back (limit 6,134 at K = 6,144) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (five other legal tables) | `make unit T=tdec` |
-| RTL decoder BLER at 0.43 dB over 300 fixed-seed blocks, 16 engines (limit 15 %, 45 blocks) | 13.3 % (40 blocks), equal to the fixed-point model in every block; float model 11.7 % | `make bler-rtl` |
-| Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | 10 % BLER at about 0.43 dB Eb/N0 (1,000 blocks per point) | `make bler-model` |
-| Encoder cycles per block, K = 6,144 back to back, 10,800 and 28,800 selected bits (limit 6,144) | 3,085 | `make unit T=enc` |
-| Full load, four carriers at 64QAM, M = 100, eight subframes (limit 2 ms after the subframe end, no queue growth) | worst completion 193,249 cycles (0.484 ms) with early stop, 332,767 cycles (0.833 ms) without; job slots 12 at every loaded boundary, staging, decoder input and completion queues 0 | `make fullload` |
-| Recovery after an error that ends a job (limit 4,000 cycles) | worst 832 cycles (abort with a write-back in flight); parity and watchdog at most 696 cycles, counted from the job's first HARQ request | `make top T=<case>` for each error case, figure printed by the testbench |
-| Delay added by a HARQ read or write-back error (limit 4,000 cycles) | at most 1,018 cycles (`retx_after_fetch_flush`) | `make top T=<case>` |
-| Kill of 64 waiting jobs, 120-cycle memory | last completion 2,040 cycles after the abort | `make unit T=ctl` |
-| Protocol models | 2,475,024 and 65,267 states, no error | `make model` |
-| Deliberate one-line faults | 33 rows: 30 caught by their test, 3 proved equivalent with eqy | `make mutants`, `make mutants-eqy` |
-| Unit synthesis, ASAP7 slow corner, before placement, 2.504 ns | every unit synthesized this round meets timing; mh_tdec +305 ps with 711k cells and 107 macros, measured before its last pipeline change (its core alone on the final RTL: +565 ps); table in `syn/README.rst` | `make synth UNIT=<module>` |
+Each target below is the requirement's figure, and each value was measured by
+the make target in the last column. Figures marked "on a loaded machine" were
+taken while other builds shared the cores, so their run times say little.
+
+| figure | target | value | measured by |
+|---|---|---|---|
+| FFT against the rounded ideal | | max error 1 LSB, SNR at least 52.8 dB for QAM at -26 dBFS | `make unit T=fft` |
+| Ingress derotation | | SNR 67.0 dB | `make unit T=ingress` |
+| Reference generation, every legal M | | max error 8.7e-4 | `make unit T=chest_zc` |
+| MMSE equalizer against NumPy | | max error 0.97 LSB | `make unit T=eq` |
+| Inverse DFT, all 34 legal M | | max error 2.02 LSB, SNR 71.2 dB, mean signed error within the rounding bias of every M | `make unit T=idft` |
+| Inverse DFT, idle output at a change of M, jobs back to back | at most 300 cycles | 0 cycles at every step, M = 1 to 100 and back among them | `make unit T=idft` |
+| Demapper against NumPy max-log | | within 1 LSB | `make unit T=demap` |
+| Decoder cycles per block, 16 engines, six iterations, no early stop, back to back | at most 6,134 at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (five other legal tables) | `make unit T=tdec` |
+| RTL decoder BLER at 0.43 dB over 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37 blocks), equal to the fixed-point model in every block; float model 9.7 % (29 blocks) | `make bler-rtl` |
+| Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | | 10 % BLER at about 0.43 dB Eb/N0 (1,000 blocks per point) | `make bler-model` |
+| Encoder cycles per block, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 | 3,085 | `make unit T=enc` |
+| Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst completion 193,249 cycles (0.484 ms) with early stop, 332,767 cycles (0.833 ms) without; job slots 12 at every loaded boundary, staging, decoder input and completion queues 0 | `make fullload` |
+| Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 20 to 237 | `make top T=<case>`, figure printed by the testbench |
+| Delay added by a HARQ read or write-back error | at most 4,000 cycles | at most 1,018 (`retx_after_fetch_flush`) | `make top T=<case>` |
+| Kill of 64 waiting jobs, 120-cycle memory | | last completion 2,040 cycles after the abort | `make unit T=ctl` |
+| Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
+| Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
+| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec | 149 rows (128 drawn, 21 chosen): 126 caught by their test, 4 proved equivalent with eqy, 19 surviving, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
+| Coverage | 90 % of lines and branches per unit, every cover point hit | no full run yet; a run of the unit tests and 13 top-level cases gave 98.6 to 100 % of lines and 94.7 to 100 % of branches per RTL folder, 70 of 80 cover points hit | `make coverage` |
+| Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing at its last run; mh_tdec +454 ps with 371,638 cells, 45,326 flip-flops and 273 macros after its input memory moved onto macros (721,726 cells and 122,791 flip-flops before); the rows of mh_idft, mh_harq, mh_rrec and mh_regs predate their last RTL change; table in `syn/README.rst` | `make synth UNIT=<module>` |
+| Layout of mh_bus, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells, no DRC violation | `make pnr UNIT=mh_bus` |
+| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | mh_ctl, mh_crc and mh_bus pass | `make gls UNIT=<module>` |
+| `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
 
-- The whole design has not been timed. Two synthesis runs of `mh_bdm` were
-  ended by the out-of-memory killer in technology mapping (after 27 and 43
-  minutes, at 4.9 and 6.7 GB) while simulations ran beside them, and a third,
-  on an otherwise idle machine, had not finished technology mapping after 75
-  minutes. Units are synthesized and timed one at a time before
-  placement only, with an ideal clock and no wires. The fast corner and hold
-  are not timed, no layout has been run (`make pnr` does not exist yet) and the
-  synthesized netlist has not been simulated.
-- No coverage run exists yet. The formal proofs cover the bus, the process
-  table, the two ring writers and the encode hand-over; that every accepted
-  job completes, and that every exit releases its HARQ lock, are shown by
-  simulation only.
-- With an all-zero TB CRC start, all-zero decisions pass the CRC. Only a code
-  block without any non-zero soft value is caught (ALL_ZERO); a transmission
-  that decodes to zeros still reports OK. The random-traffic generator keeps
-  at least half of the systematic bits in a transmission meant to fail, so
-  that its expected status does not depend on this.
-- The inverse DFT leaves idle output cycles when the size grows from N0 to N1
-  between jobs, because every stage starts on a symbol only when the whole
-  symbol is in its buffer. The gap reaches about 72 x (M1 - M0) cycles per job,
-  above the 300 setup cycles of the front-end budget.
-- The parity and watchdog recovery figures start at the job's first HARQ
-  request, because the events cannot be seen at the ports. Cases without a
-  fault-free run (abort while waiting, the late cases, the lost marker, the
-  completion write error) compare the other jobs with the model only.
-- The random traffic does not compare RETRIED, RETX after a HARQ fetch error or
-  the mode flags of killed jobs, aborts only jobs that still wait for their
-  subframe, and keeps the memory latency fixed for a run.
+- A job of `random_14` (256QAM, RV 3, M = 18, TB of 13,320 bits in three code
+  blocks, 50 % memory backpressure) completes OK with every CRC passing, but
+  the last two beats of its output differ from the model. The cause is not
+  found yet, so this is an open data corruption.
+- The whole design has not been timed. A flat synthesis of `mh_bdm` does not
+  finish, and `make synth-whole` (the glue with the units as black boxes,
+  linked with the unit netlists in OpenSTA) has not been run, because several
+  unit netlists are not yet built on their final RTL. The rows of mh_idft,
+  mh_harq, mh_rrec and mh_regs in `syn/README.rst` predate their last RTL
+  change.
+- Only `mh_bus` has a routed layout. mh_crc reached detailed routing and was
+  ended by the out-of-memory killer while the machine was full, mh_harq
+  stopped at macro placement at 40 % utilization (now set to 35 %, not run
+  again), and mh_ingress, mh_rrec, mh_eq and mh_regs were not run to the end.
+  Units above about 40,000 cells (mh_fft, mh_chest, mh_idft, mh_demap, mh_tdec,
+  mh_enc, mh_ctl) have no layout. Release 1.0 is therefore not claimed.
+- Gate-level runs exist for mh_ctl, mh_crc and mh_bus only. The unit
+  testbenches use constructs that Icarus Verilog 13 rejects, so the unit test
+  runs on the netlist in Verilator, and only the reset check from unknown state
+  runs in Icarus.
+- The completion bound is proved for three of its five stages (deadline sweep,
+  kill and completion builder, at two job slots). The unit-release and writer
+  stages are worked out in the specification, not proved. The kill path and
+  the completion builder serve the lowest slot first, so at 64 slots a job in a
+  high slot can be overtaken by jobs admitted later into lower slots, and the
+  per-stage formulas are not shown there.
+- No full coverage run has finished. A run on a loaded machine covered the unit
+  tests and 13 of the top-level cases, with every RTL folder above 90 % of its
+  lines and branches; ten cover points read zero there, seven of them reached
+  only by top-level cases that had not run.
+- 19 of the 149 mutant rows survive their tests. Two concern the bus
+  arbitration order, which the specification leaves open; eleven are
+  equivalent by reading but not proved by eqy; six need tests that are not
+  written yet (decoder flush and window slots, the extrinsic-index invariant at
+  an offset sum of exactly M, an ALL_ZERO job followed by another, back-to-back
+  segmentations, and the VALID bit of an owned NEW process, which the
+  specification does not define). Each row is listed with its reason in
+  `dv/known_failures.txt`. `scripts/mutants.py` has grown to about 1,200 lines,
+  including a small expression parser for the mutant schema.
+- Only 13 random seeds beyond the eight of `make test` have been run, against
+  the fifty aimed at; the run found the `random_14` fault above.
+- The inverse DFT now holds every symbol for about 8,400 cycles whatever its
+  size, so a small-M job's latency grows by about 8,000 cycles. Its per-stage
+  symbol queues hold 18,816 bits in flip-flops, over the architecture's rule
+  that a set of small arrays of one purpose above about 16 kbit goes onto
+  macros, and the paths of its new write-queue drain are not timed.
+- The inverse DFT's twiddle unit gives the nearest value of the 2^-14 grid in
+  57 % of phases (largest error 1.01 LSB, mean +0.24 LSB) because of its
+  quarter-wave table at 2^-15 and the double rounding; the unit test bounds it.
+- The decoder's three decision buffers (18,432 bits) stay in flip-flops,
+  although the measured figure favours macros (about 15,000 µm² in flip-flops
+  against about 2,100 µm² worked out for six fakeram7_256x32), because their
+  writes and the CRC read cross the bank and offset order; `doc/architecture.rst`
+  gives the reasoning. The decoder's macro count grew from 107 to 273 because
+  the RAM view picks small macros for the 73-bit input words. Only
+  `N_ENGINES = 16` has been simulated; below 16 engines the systematic copy and
+  the extrinsic memory are deeper than the one-read-one-write view allows.
 - The synthesis views assume that a macro holds its read data while idle or
-  writing; the platform's own macro models drive X then, so a gate-level run on
-  them would differ.
+  writing; the platform's own macro models drive X then.
 - The encoder selects about 11.6 bits per cycle, so a K = 6,144 block with more
   than about 70,000 selected bits would take longer than 6,144 cycles (worked
   out from the design, not measured). No legal job has E_r exactly equal to the
   circular buffer, so that case is not tested.
-- The decoder holds 124k flip-flops: the systematic input planes (32 arrays
-  of 2,400 bits) and the three decision buffers stay in flip-flops under the
-  4,096-bit rule. Only `N_ENGINES = 16` has been simulated; at eight engines or
-  fewer the extrinsic memory is deeper than the synthesis view allows.
-- `make test` takes longer than the ten minutes aimed at when CI has two cores.
+- A RETX job killed after at least one of its code blocks was combined reports
+  RETX; the model leaves that case open and no test checks it.
+- A drain parity error that meets an accumulator parity error of another job
+  in the same cycle is covered by an assertion only; no test produces the
+  coincidence. No test runs with `+ram_check_init`.
+- In random traffic the output-error recovery figure is taken from the last
+  error response before the completion, which may belong to another job.
+- `make test` takes longer than the ten minutes aimed at when CI has two cores,
+  and `make formal` took 35 minutes on a loaded machine.
