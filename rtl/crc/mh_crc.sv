@@ -234,30 +234,59 @@ module mh_crc
   beat_t                 beat_nxt;
   logic  [TB_BYTE_W-1:0] tb_index_nxt;
   logic                  tb_done;
+  logic                  pack_write;
+  beat_t                 pack_beat;
+  logic                  pack_done;
+  logic                  tail_write;
+  beat_t                 tail_beat;
+  logic                  tail_valid_r;
+  beat_t                 tail_beat_r;
 
   always_comb begin
     logic [TB_BYTE_W-1:0] index;
     beat_nxt = (b_valid && a_job_first_r) ? '0 : beat_r;
     index = (b_valid && a_job_first_r) ? '0 : tb_index_r;
-    beat_write = 1'b0;
-    beat_out = '0;
-    tb_done = 1'b0;
+    pack_write = 1'b0;
+    pack_beat = '0;
+    pack_done = 1'b0;
+    tail_write = 1'b0;
+    tail_beat = '0;
     for (int n = 0; n < 2; n++) begin
       if (b_valid && a_keep_r[n]) begin
         if (index < tb_bytes) begin
           beat_nxt.data[index[LANE_W-1:0]*BYTE_W+:BYTE_W] = msb_first(a_byte_r[n]);
           beat_nxt.strb[index[LANE_W-1:0]] = 1'b1;
           if (index[LANE_W-1:0] == '1 || index == tb_bytes - 1'b1) begin
-            beat_write = 1'b1;
-            beat_out = beat_nxt;
+            if (pack_write) begin
+              tail_write = 1'b1;
+              tail_beat  = beat_nxt;
+            end else begin
+              pack_write = 1'b1;
+              pack_beat  = beat_nxt;
+              pack_done  = (index == tb_bytes - 1'b1);
+            end
             beat_nxt = '0;
-            tb_done = (index == tb_bytes - 1'b1);
           end
         end
         index = index + 1'b1;
       end
     end
     tb_index_nxt = index;
+  end
+
+  // a beat pair can fill lane 31 and then hold the last TB byte alone, which makes two beats;
+  // the second one is written a cycle later, when only TB CRC bytes of the job can follow
+  assign beat_write = pack_write || (tail_valid_r && !job_kill);
+  assign beat_out = tail_valid_r ? tail_beat_r : pack_beat;
+  assign tb_done = tail_valid_r || pack_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tail_valid_r <= 1'b0;
+    else tail_valid_r <= tail_write && !job_kill;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tail_write) tail_beat_r <= tail_beat;
   end
 
   // bursts of up to 16 beats that stay within a 4 KB page
@@ -346,7 +375,6 @@ module mh_crc
         out_addr_r   <= a_out_addr_r;
         beat_index_r <= '0;
       end
-      if (beat_write) beat_index_r <= beat_index + 1'b1;
       if (a_cb_last_r) begin
         cb_ok_r[a_cb_r] <= a_result_r.crc_ok;
         if (8'(a_result_r.iterations) > max_iter_r || a_job_first_r) begin
@@ -363,6 +391,7 @@ module mh_crc
         end
       end
     end
+    if (beat_write) beat_index_r <= beat_index + 1'b1;
     if (beat_write && burst_beats_r == '0) burst_addr_r <= beat_addr;
     if (burst_close && tb_done) begin
       held_desc_r <= '{
@@ -655,6 +684,10 @@ module mh_crc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_valid_r[desc_tail_r]);
   a_wout_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r |-> wout_ready);
+  a_tail_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_valid_r |-> !pack_write);
+  a_tail_not_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_valid_r |-> !final_r);
   a_crc_zero_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_zero == (crc_value == '0));
   a_wq_count :

@@ -134,13 +134,19 @@ def main():
         make_job(rng, 55, 16, 0x01000D0000),
         make_job(rng, 56, 608, 0x01000E0000, zero_decisions=True),
         make_job(rng, 57, 15000, 0x01000F0000, zero_decisions=True),
+        # the last TB byte alone in the last beat, packed with the end of the beat before it
+        make_job(rng, 58, 13320, 0x0100100000),
+        make_job(rng, 59, 13320, 0x0100110FC0),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
-    for j in jobs[-2:]:
+    for j in jobs[14:16]:
         assert j["tb_ok"] == 0 and j["cb_ok"] == 0 and not any(j["bytes"])
         assert crc24([0] * (j["tb_size"] + 24), POLY_A, 0) == 0
     assert jobs[0]["c"] == 1 and jobs[0]["filler"] > 0
     assert jobs[1]["c"] == 3 and jobs[1]["filler"] > 0
+    for j in jobs[16:]:
+        assert j["c"] == 3 and j["sizes"] == [4480] * 3 and j["filler"] == 24
+        assert len(j["bytes"]) % 32 == 1
     with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:
         f.write("%d\n" % len(jobs))
         for j in jobs:
