@@ -212,7 +212,7 @@ names the test or run that covers each case, or says that none does yet.
      - Open in the text: the decoder section does not state the prologue's read order. The measured cycles with that table meet the bound.
      - ``make unit T=tdec`` (5,583 cycles per block with that table, limit 6,134)
    * - C12
-     - Random traffic, seed 14: a 256QAM job of three code blocks under 50 % memory backpressure completes OK with every CRC passing, but the last two beats of its output differ from the model.
+     - Random traffic, seed 14: a job of 1,665 bytes in three code blocks completes OK with every CRC passing, but its last two output beats differ from the model. mh_crc packs two TB bytes a cycle and writes one beat a cycle; when the first byte fills a beat and the second is the last TB byte, two beats complete together and the first is lost.
      - serious
-     - Open: the cause is not found yet.
-     - ``make top T=random_14 NAME=random_14`` (fails)
+     - The second beat completed in the same cycle waits in a one-beat tail register and is written in the next cycle; assertions check that the tail never meets another write.
+     - ``make unit T=crc`` (two jobs of that geometry, one with its last burst split at a page end), ``make top T=random_14 NAME=random_14``

@@ -162,10 +162,6 @@ taken while other builds shared the cores, so their run times say little.
 
 ## Known issues
 
-- A job of `random_14` (256QAM, RV 3, M = 18, TB of 13,320 bits in three code
-  blocks, 50 % memory backpressure) completes OK with every CRC passing, but
-  the last two beats of its output differ from the model. The cause is not
-  found yet, so this is an open data corruption.
 - The whole design has not been timed. A flat synthesis of `mh_bdm` does not
   finish, and `make synth-whole` (the glue with the units as black boxes,
   linked with the unit netlists in OpenSTA) has not been run, because several
@@ -202,7 +198,9 @@ taken while other builds shared the cores, so their run times say little.
   `dv/known_failures.txt`. `scripts/mutants.py` has grown to about 1,200 lines,
   including a small expression parser for the mutant schema.
 - Only 13 random seeds beyond the eight of `make test` have been run, against
-  the fifty aimed at; the run found the `random_14` fault above.
+  the fifty aimed at. They found one data fault in mh_crc (two output beats
+  completed in one cycle, the first lost), now fixed and covered by
+  `make unit T=crc`.
 - The inverse DFT now holds every symbol for about 8,400 cycles whatever its
   size, so a small-M job's latency grows by about 8,000 cycles. Its per-stage
   symbol queues hold 18,816 bits in flip-flops, over the architecture's rule
