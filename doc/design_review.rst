@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C12 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C14 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros and the hold rule of the internal
 handshakes) and from the closure of the functional findings. The last column
@@ -216,3 +216,13 @@ names the test or run that covers each case, or says that none does yet.
      - serious
      - The second beat completed in the same cycle waits in a one-beat tail register and is written in the next cycle; assertions check that the tail never meets another write.
      - ``make unit T=crc`` (two jobs of that geometry, one with its last burst split at a page end), ``make top T=random_14 NAME=random_14``
+   * - C13
+     - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
+     - serious until explained
+     - Open: the cause is not found yet.
+     - ``make top T=random_48 NAME=random_48`` (fails)
+   * - C14
+     - Random traffic, seed 50: a job whose deadline passed completes ABORTED by a later carrier abort, 6,464 cycles after the deadline, where LATE was expected.
+     - serious until explained
+     - Open: the cause is not found yet.
+     - ``make top T=random_50 NAME=random_50`` (fails)

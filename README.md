@@ -154,7 +154,7 @@ taken while other builds shared the cores, so their run times say little.
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
 | Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec | 149 rows (128 drawn, 21 chosen): 126 caught by their test, 4 proved equivalent with eqy, 19 surviving, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
-| Coverage | 90 % of lines and branches per unit, every cover point hit | no full run yet; a run of the unit tests and 13 top-level cases gave 98.6 to 100 % of lines and 94.7 to 100 % of branches per RTL folder, 70 of 80 cover points hit | `make coverage` |
+| Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 98.6 % of lines or more and 96.4 % of branches or more, all 80 cover points hit (one run, on the design before the decoder input memory moved onto macros and before the mh_crc tail fix; about an hour at three tests at a time on a loaded machine, so outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing at its last run; mh_tdec +454 ps with 371,638 cells, 45,326 flip-flops and 273 macros after its input memory moved onto macros (721,726 cells and 122,791 flip-flops before); the rows of mh_idft, mh_harq, mh_rrec and mh_regs predate their last RTL change; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Layout of mh_bus, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells, no DRC violation | `make pnr UNIT=mh_bus` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | mh_ctl, mh_crc and mh_bus pass | `make gls UNIT=<module>` |
@@ -184,10 +184,10 @@ taken while other builds shared the cores, so their run times say little.
   the completion builder serve the lowest slot first, so at 64 slots a job in a
   high slot can be overtaken by jobs admitted later into lower slots, and the
   per-stage formulas are not shown there.
-- No full coverage run has finished. A run on a loaded machine covered the unit
-  tests and 13 of the top-level cases, with every RTL folder above 90 % of its
-  lines and branches; ten cover points read zero there, seven of them reached
-  only by top-level cases that had not run.
+- Coverage has been measured once, before the last changes of mh_tdec and
+  mh_crc, and 42 lines and branches that `make test` does not reach are not yet
+  listed one by one with a reason (`make coverage-report` writes them to
+  `build/cover/uncovered.txt`).
 - 19 of the 149 mutant rows survive their tests. Two concern the bus
   arbitration order, which the specification leaves open; eleven are
   equivalent by reading but not proved by eqy; six need tests that are not
@@ -197,10 +197,21 @@ taken while other builds shared the cores, so their run times say little.
   specification does not define). Each row is listed with its reason in
   `dv/known_failures.txt`. `scripts/mutants.py` has grown to about 1,200 lines,
   including a small expression parser for the mutant schema.
-- Only 13 random seeds beyond the eight of `make test` have been run, against
-  the fifty aimed at. They found one data fault in mh_crc (two output beats
-  completed in one cycle, the first lost), now fixed and covered by
-  `make unit T=crc`.
+- Random seeds beyond the eight of `make test`: random_7 to random_17,
+  random_enc_3 and random_enc_4 ran once on the design before the RETX fix
+  (they failed only on that flag), and random_18 to random_55, random_enc_5
+  and random_enc_6 once on the design before the mh_crc tail fix, 53 seeds in
+  all. Seeds 14, 27 and 47 found the mh_crc fault (two output beats completed
+  in one cycle, the first lost), now fixed and covered by `make unit T=crc`;
+  14 and 27 pass on the fixed design. Two seeds fail and are not fixed:
+  - `random_48`: descriptor 24 completes 5,451 cycles after its carrier abort,
+    above the 4,000-cycle bound; the completion ring halted once in that run
+    after repeated completion write errors, which may hold the completion.
+  - `random_50`: descriptor 31 completes ABORTED where LATE is expected, 6,464
+    cycles after its deadline passed, so the deadline did not end it in time.
+  Either may be a fault of the design or of the generator's expectations; the
+  cause has not been looked for. Seeds 7 to 17 have not been run again since
+  the RETX fix.
 - The inverse DFT now holds every symbol for about 8,400 cycles whatever its
   size, so a small-M job's latency grows by about 8,000 cycles. Its per-stage
   symbol queues hold 18,816 bits in flip-flops, over the architecture's rule
@@ -227,8 +238,11 @@ taken while other builds shared the cores, so their run times say little.
   RETX; the model leaves that case open and no test checks it.
 - A drain parity error that meets an accumulator parity error of another job
   in the same cycle is covered by an assertion only; no test produces the
-  coincidence. No test runs with `+ram_check_init`.
+  coincidence. Only the decoder unit test runs with `+ram_check_init`.
 - In random traffic the output-error recovery figure is taken from the last
   error response before the completion, which may belong to another job.
-- `make test` takes longer than the ten minutes aimed at when CI has two cores,
-  and `make formal` took 35 minutes on a loaded machine.
+- `.ci/run` took 37 minutes on eight cores shared with other jobs (lint, elab
+  and test about 21 minutes, formal 9, the protocol models and RAM views 1,
+  mutants 7), so `make test` alone takes longer
+  than the ten minutes aimed at, and on two cores the whole run would take well
+  over an hour.
