@@ -14,30 +14,16 @@ import pathlib
 import re
 import sys
 
+import gen
+from gen import legal_m
+
 STAGES = 6
 BANK_MASK = 0x061
 
 
-def legal_m():
-    out = []
-    for m in range(1, 101):
-        r = m
-        for p in (2, 3, 5):
-            while r % p == 0:
-                r //= p
-        if r == 1:
-            out.append(m)
-    return out
-
-
 def radix_order(n):
-    count = {}
-    for p in (2, 3, 5):
-        count[p] = 0
-        while n % p == 0:
-            n //= p
-            count[p] += 1
-    r = [4] * (count[2] // 2) + [2] * (count[2] % 2) + [3] * count[3] + [5] * count[5]
+    """Stage radices of gen.py, with bypassed stages as radix 1."""
+    r = gen.radix_order(n)
     return r + [1] * (STAGES - len(r))
 
 
