@@ -137,6 +137,11 @@ def main():
         # the last TB byte alone in the last beat, packed with the end of the beat before it
         make_job(rng, 58, 13320, 0x0100100000),
         make_job(rng, 59, 13320, 0x0100110FC0),
+        # an all-zero block ahead of normal blocks in one job
+        make_job(rng, 60, 15000, 0x0100120000, all_zero_cb=0),
+        # a one-block all-zero job and a one-block job straight after it
+        make_job(rng, 61, 16, 0x0100130000, all_zero_cb=0),
+        make_job(rng, 62, 16, 0x0100140000),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:
@@ -144,9 +149,11 @@ def main():
         assert crc24([0] * (j["tb_size"] + 24), POLY_A, 0) == 0
     assert jobs[0]["c"] == 1 and jobs[0]["filler"] > 0
     assert jobs[1]["c"] == 3 and jobs[1]["filler"] > 0
-    for j in jobs[16:]:
+    for j in jobs[16:18]:
         assert j["c"] == 3 and j["sizes"] == [4480] * 3 and j["filler"] == 24
         assert len(j["bytes"]) % 32 == 1
+    assert jobs[18]["c"] == 3 and jobs[18]["all_zero"] == 1
+    assert jobs[19]["c"] == 1 and jobs[19]["all_zero"] == 1 and jobs[20]["all_zero"] == 0
     with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:
         f.write("%d\n" % len(jobs))
         for j in jobs:

@@ -3,7 +3,7 @@ module tb_crc;
   import mh_pkg::*;
   import mh_crc_pkg::*;
 
-  localparam int MAX_JOBS = 18;
+  localparam int MAX_JOBS = 21;
   localparam int MAX_CBS = 4;
   localparam int MAX_WORDS = K_MAX / 16;
   localparam int MAX_BYTES = 4096;
