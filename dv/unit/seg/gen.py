@@ -76,7 +76,15 @@ def main():
             legal, fields = segment(tb, m, rb)
             nlegal += legal
             f.write(" ".join(str(v) for v in (tb, m, rb, int(legal)) + fields) + "\n")
-    print(f"gen.py: {len(cases)} segmentation cases, {nlegal} legal")
+    # back to back, alternating one code block and several
+    single = [case for case in cases if segment(*case)[0] and segment(*case)[1][0] == 1]
+    several = [case for case in cases if segment(*case)[0] and segment(*case)[1][0] > 1]
+    with open(out / "seg_back_to_back.txt", "w") as f:
+        for _ in range(200):
+            for tb, m, rb in (rng.choice(single), rng.choice(several)):
+                legal, fields = segment(tb, m, rb)
+                f.write(" ".join(str(v) for v in (tb, m, rb, int(legal)) + fields) + "\n")
+    print(f"gen.py: {len(cases)} segmentation cases, {nlegal} legal, 400 back to back")
 
 
 if __name__ == "__main__":
