@@ -543,6 +543,7 @@ module tb_harq;
     $display("cycle %0d: new data, busy, retransmission, illegal geometry", cycle);
     acquire(1, 5, 0, 1000, ACQ_GRANTED, HM_NEW, 1);
     acquire(2, 5, 0, 1000, ACQ_BUSY, HM_NEW, 0);
+    expect_entry(5, 0, 1, 0, 0, "new job owns an empty entry");
     send_block(1, 5, 0, 3, 1056, HM_NEW, 0, 1, -1);
     send_block(1, 5, 1, 3, 6144, HM_NEW, 0, 1, -1);
     send_block(1, 5, 2, 3, 40, HM_NEW, 0, 1, -1);
@@ -567,6 +568,7 @@ module tb_harq;
     release_proc(4, 5, 0, 0, 0);
     compare_memory("second retransmission");
     acquire(4, 5, 1, 3000, ACQ_GRANTED, HM_NEW, 0);
+    expect_entry(5, 0, 1, 1, 0, "new job owns a formerly valid entry");
     release_proc(4, 5, 0, 0, 0);
 
     // flush of an owned entry
