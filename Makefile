@@ -53,8 +53,7 @@ bler-model:
 	$(PYTHON) dv/model/bler.py --k 6144 --ebn0 0.40 0.42 0.44 --blocks 1000 --iterations 8
 
 mutants-eqy:
-	@awk '!/^#/ && NF { print $$1, $$2 }' dv/mutants_equivalent.txt | while read id top; do \
-	  TMPDIR=/tmp $(PYTHON) scripts/mutants.py eqy $$id $$top || exit 1; done
+	TMPDIR=/tmp $(PYTHON) scripts/mutants.py prove
 
 # unit synthesis and slow-corner timing with the OpenROAD flow scripts (outside CI)
 synth:

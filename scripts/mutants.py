@@ -6,6 +6,9 @@ choose: python3 scripts/mutants.py choose <file> <line> <old op> <new op> <test>
 run:    python3 scripts/mutants.py run [-j N] [--single] [id ...]
 prune:  python3 scripts/mutants.py prune
 eqy:    python3 scripts/mutants.py eqy <id> <module>
+induct: python3 scripts/mutants.py induct <id> <module> [--seq N] [--deep] [--no-struct] [--param P=V]
+miter:  python3 scripts/mutants.py miter <id> <module> [--engine E] [--depth N]
+prove:  python3 scripts/mutants.py prove [id ...]   (every proof of dv/mutants_equivalent.txt)
 
 The run builds one copy of the design in which every row sits behind its own run-time
 select (a mutant schema): the row's smallest expression that parses the same way with and
@@ -246,7 +249,7 @@ def prune(args):
 
 
 def equivalent_rows():
-    """Rows proved equivalent with eqy: id -> module the proof ran on."""
+    """Rows proved equivalent (eqy, yosys induction or an sby miter): id -> module of the proof."""
     proofs = {}
     if EQUIVALENT.exists():
         for line in EQUIVALENT.read_text().splitlines():
@@ -963,7 +966,7 @@ def run(args):
     for row in selected:
         if row["id"] in proofs:
             say(f"{row['id']:>3} equivalent      {row['file']}:{row['line']}  proved on {proofs[row['id']]} "
-                f"by: python3 scripts/mutants.py eqy {row['id']} {proofs[row['id']]}")
+                f"by: python3 scripts/mutants.py prove {row['id']}")
     selected = [row for row in selected if row["id"] not in proofs]
     started = time.time()
     counts = {}
@@ -1185,6 +1188,149 @@ def eqy(args):
     return 0 if proved else 1
 
 
+# structural merging runs forward only: a backward merge pairs the inputs of cells whose outputs
+# agree, which asks for a proof that the fault's own inputs agree
+FORWARD_ONLY = " ".join(f"-fwonly ${cell}" for cell in (
+    "not pos neg and or xor xnor reduce_and reduce_or reduce_xor reduce_xnor reduce_bool "
+    "logic_not logic_and logic_or shl shr sshl sshr shift shiftx lt le eq ne eqx nex ge gt "
+    "add sub mul div mod pow mux pmux bmux demux bwmux tribuf dff sdff adff dffe sdffe sdffce "
+    "adffe aldff aldffe dffsr dffsre sr").split())
+
+
+def induct(args):
+    """Prove a surviving row equivalent with yosys' own equivalence passes on the module that
+    holds it: structural matching, then SAT over each cone and induction over args.seq cycles."""
+    row = next(row for row in read_table() if row["id"] == args.id)
+    work = ROOT / "build" / "induct" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    lines = apply_row((ROOT / row["file"]).read_text().splitlines(keepends=True), row)
+    if lines is None:
+        print(f"{row['id']}: line gone since the draw")
+        return 1
+    gate_file = work / pathlib.Path(row["file"]).name
+    gate_file.write_text("".join(lines))
+    sources = file_list("rtl/mh.f")
+    # a domain wrapper of dv/mutants_proofs/<id>_domain.sv, when there is one, is the top on both
+    # sides: it maps any input onto the inputs that the module's neighbours can send
+    domain = ROOT / "dv" / "mutants_proofs" / f"{row['id']}_domain.sv"
+    extra = f" {domain}" if domain.exists() else ""
+    gold = " ".join(str(ROOT / name) for name in sources) + extra
+    gate = " ".join(str(gate_file) if name == row["file"] else str(ROOT / name) for name in sources) + extra
+    params = " ".join(f"-G {value}" for value in args.param)
+    if not args.deep:
+        # the submodules are the same on both sides, so they stay black boxes whose inputs are
+        # compared and whose outputs are shared
+        modules = set()
+        for name in sources:
+            modules.update(re.findall(r"^module\s+(\w+)", (ROOT / name).read_text(), re.MULTILINE))
+        # the module that holds the fault is elaborated on both sides
+        faulty = set(re.findall(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.MULTILINE))
+        params += "".join(f" --blackboxed-module {name}" for name in sorted(modules - {args.top} - faulty))
+    read = "read_slang {files} --top {top} {params} -D SYNTHESIS\n" \
+           "hierarchy -top {top}\nproc\nexpose -evert t:mh_*\nflatten\nmemory\nopt_clean\nrename {top} {name}\n" \
+           "design -stash {name}\n"
+    # internal signals that differ by design, compared only through what they drive
+    blacklist = ""
+    if args.blacklist:
+        (work / "blacklist").write_text("\n".join(args.blacklist) + "\n")
+        blacklist = "-blacklist blacklist "
+    script = work / "induct.ys"
+    script.write_text(
+        read.format(files=gold, top=args.top, params=params, name="gold")
+        + read.format(files=gate, top=args.top, params=params, name="gate")
+        + "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+        f"equiv_make {blacklist}gold gate equiv\nhierarchy -top equiv\n"
+        + ("" if args.no_struct else f"equiv_struct -icells {FORWARD_ONLY}\n") +
+        f"equiv_simple -seq {args.seq}\nequiv_induct -seq {args.seq}\nequiv_status -assert\n")
+    result = subprocess.run(["yosys", "-q", "-l", str(work / "induct.log"), "-s", str(script)],
+                            cwd=work, capture_output=True, text=True)
+    proved = result.returncode == 0
+    print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved'} on {args.top} by induction")
+    if not proved:
+        print((result.stdout + result.stderr)[-1500:])
+    return 0 if proved else 1
+
+
+def miter(args):
+    """Prove a surviving row equivalent with sby on a miter of the module and its faulty copy:
+    dv/mutants_proofs/<id>.sv holds module miter, which instantiates the module and
+    <module>_mutant, states the interface rules of its neighbours and compares the outputs."""
+    row = next(row for row in read_table() if row["id"] == args.id)
+    wrapper = ROOT / "dv" / "mutants_proofs" / f"{row['id']}.sv"
+    work = ROOT / "build" / "miter" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    lines = apply_row((ROOT / row["file"]).read_text().splitlines(keepends=True), row)
+    if lines is None:
+        print(f"{row['id']}: line gone since the draw")
+        return 1
+    text, renamed = re.subn(rf"^module\s+{args.top}\b", f"module {args.top}_mutant", "".join(lines),
+                            flags=re.MULTILINE)
+    if renamed != 1:
+        print(f"{row['id']}: {row['file']} holds no module {args.top}")
+        return 1
+    gate_file = work / f"{args.top}_mutant.sv"
+    gate_file.write_text(text)
+    sources = [str(ROOT / name) for name in file_list("rtl/mh.f")]
+    params = " ".join(f"-G {value}" for value in args.param)
+    (work / "miter.sby").write_text(
+        "[options]\nmode prove\n" + (f"depth {args.depth}\n" if args.depth else "") +
+        f"\n[engines]\n{args.engine}\n\n[script]\n"
+        f"read_slang -D FORMAL -D SYNTHESIS {' '.join(sources)} {gate_file} {wrapper} --top miter {params}\n"
+        "prep -top miter\n")
+    result = subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True, text=True)
+    status = (work / "miter" / "status").read_text().split()[0] if (work / "miter" / "status").exists() else "ERROR"
+    proved = result.returncode == 0 and status == "PASS"
+    print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved (' + status + ')'} on a miter of {args.top}")
+    if not proved:
+        print(result.stdout[-1500:])
+    return 0 if proved else 1
+
+
+PROVERS = {"eqy": eqy, "induct": induct, "miter": miter}
+
+
+def prove(args):
+    """Rerun the proofs of dv/mutants_equivalent.txt: each line is id, module, prover[:options]
+    and the reason; options are no-struct, deep, seq=N, blacklist=a+b, depth=N, engine=pdr|smtbmc, P=V."""
+    failed = []
+    for line in EQUIVALENT.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        row_id, top, how = line.split()[:3]
+        if args.ids and row_id not in args.ids:
+            continue
+        name, _, options = how.partition(":")
+        sub = argparse.Namespace(id=row_id, top=top, seq=4, param=[], deep=False, no_struct=False,
+                                 engine="abc pdr", depth=0, blacklist=[])
+        for option in filter(None, options.split(",")):
+            key, _, value = option.partition("=")
+            if key == "no-struct":
+                sub.no_struct = True
+            elif key == "deep":
+                sub.deep = True
+            elif key == "seq":
+                sub.seq = int(value)
+            elif key == "depth":
+                sub.depth = int(value)
+            elif key == "blacklist":
+                sub.blacklist += value.split("+")
+            elif key == "engine":
+                sub.engine = {"pdr": "abc pdr", "smtbmc": "smtbmc bitwuzla"}[value]
+            else:
+                sub.param.append(option)
+        if name not in PROVERS:
+            print(f"{row_id}: unknown prover {name}")
+            failed.append(row_id)
+            continue
+        if PROVERS[name](sub) != 0:
+            failed.append(row_id)
+    if failed:
+        print(f"not proved: {' '.join(failed)}")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -1211,7 +1357,30 @@ def main():
     q = sub.add_parser("eqy")
     q.add_argument("id")
     q.add_argument("top")
+    i = sub.add_parser("induct")
+    i.add_argument("id")
+    i.add_argument("top")
+    i.add_argument("--seq", type=int, default=4)
+    i.add_argument("--param", action="append", default=[], help="NAME=VALUE for the top module")
+    i.add_argument("--deep", action="store_true", help="elaborate the submodules too")
+    i.add_argument("--blacklist", action="append", default=[], help="internal signal left unpaired")
+    i.add_argument("--no-struct", action="store_true",
+                   help="no structural merging, which pairs cells whose inputs differ by the fault")
+    m = sub.add_parser("miter")
+    m.add_argument("id")
+    m.add_argument("top")
+    m.add_argument("--engine", default="abc pdr")
+    m.add_argument("--depth", type=int, default=0)
+    m.add_argument("--param", action="append", default=[], help="NAME=VALUE for the miter")
+    v = sub.add_parser("prove")
+    v.add_argument("ids", nargs="*")
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
+    if args.command == "miter":
+        return miter(args)
+    if args.command == "induct":
+        return induct(args)
     if args.command == "eqy":
         return eqy(args)
     if args.command == "draw":
