@@ -437,7 +437,9 @@ its code blocks were decoded.
      - NEW mode on an EMPTY process whose stored NDI equals the descriptor's
    * - 3
      - RETX
-     - at least one code block of the job was combined with the stored buffer
+     - at least one code block of the job was combined with the stored buffer;
+       a code block counts as combined once its combine pass has ended, so a job
+       killed during the combine pass of its first block reports RETX clear
    * - 4
      - DISABLED
      - the process was disabled; nothing was read or written
@@ -776,7 +778,8 @@ Registers
 ---------
 
 All registers are 32 bits at 32-bit aligned byte addresses. Access types are
-RW, RO, W1C (write one to clear) and W1S (write one to start, reads 0).
+RW, RO, W (write only, reads 0), W1C (write one to clear) and W1S (write one
+to start, reads 0).
 Unused bits read 0. A read of an unmapped address returns 0 with OKAY, a
 write to it is ignored.
 
@@ -852,7 +855,7 @@ write to it is ignored.
      - ``DESC_CONS``
      - RO
      - 0
-     - consumer index with wrap bit
+     - bits 12:0, consumer index with wrap bit
    * - 0x0034
      - ``CPL_BASE_LO``
      - RW
@@ -872,12 +875,12 @@ write to it is ignored.
      - ``CPL_PROD``
      - RO
      - 0
-     - producer index with wrap bit
+     - bits 12:0, producer index with wrap bit
    * - 0x0044
      - ``CPL_CONS``
      - RW
      - 0
-     - consumer index with wrap bit
+     - bits 12:0, consumer index with wrap bit
    * - 0x0050
      - ``HARQ_BASE_LO``
      - RW
@@ -912,7 +915,7 @@ write to it is ignored.
      - ``PROC_TB_SIZE``
      - RO
      - 0
-     - ``TB_SIZE`` of the last read entry
+     - bits 17:0, ``TB_SIZE`` of the last read entry
    * - 0x0070
      - ``DEC_CTRL``
      - RW

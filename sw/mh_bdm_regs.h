@@ -303,6 +303,7 @@ static inline uint32_t mh_qpp_block_size(uint32_t i)
 #define MH_ST_PARITY_ERROR 8u
 #define MH_ST_OUTPUT_ERROR 9u
 #define MH_ST_ABORTED 10u
+#define MH_ST_INPUT_ERROR 11u
 
 /* completion flags */
 #define MH_FLAG_FETCH_ERROR 0x01u
