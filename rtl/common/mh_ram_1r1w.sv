@@ -1,21 +1,35 @@
 module mh_ram_1r1w #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 1024,
+    parameter  bit MASK   = 1'b0,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ WIDTH-1:0] i_wmask = '1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata
 );
 
   logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] write_bits;
 
-  always_ff @(posedge i_clk) begin
-    if (i_we) mem_r[i_waddr] <= i_wdata;
+  // bit write mask, every bit when MASK is off
+  assign write_bits = MASK ? i_wmask : '1;
+
+  if (MASK) begin : g_masked
+    always_ff @(posedge i_clk) begin
+      if (i_we) mem_r[i_waddr] <= (mem_r[i_waddr] & ~write_bits) | (i_wdata & write_bits);
+    end
+  end else begin : g_whole
+    always_ff @(posedge i_clk) begin
+      if (i_we) mem_r[i_waddr] <= i_wdata;
+    end
   end
 
   // a read of the address written in the same cycle returns the old word; read data is held
@@ -26,11 +40,13 @@ module mh_ram_1r1w #(
 
   mh_ram_check #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .MASK (MASK)
   ) u_check (
       .i_clk    (i_clk),
       .i_we     (i_we),
       .i_waddr  (i_waddr),
+      .i_wmask  (write_bits),
       .i_re     (i_re),
       .i_raddr  (i_raddr),
       .o_known  (known),

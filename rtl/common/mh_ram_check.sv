@@ -1,11 +1,15 @@
 module mh_ram_check #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 1024,
+    parameter  bit MASK   = 1'b0,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ WIDTH-1:0] i_wmask = '1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic              o_known,
@@ -21,8 +25,20 @@ module mh_ram_check #(
   logic             checking;
 
   // words written since power-up
-  always_ff @(posedge i_clk) begin
-    if (i_we) written[i_waddr] <= 1'b1;
+  if (MASK) begin : g_bits
+    // A masked word counts as written once every bit of it has been written.
+    bit [DEPTH-1:0][WIDTH-1:0] written_bits;
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        written_bits[i_waddr] <= written_bits[i_waddr] | i_wmask;
+        written[i_waddr] <= &(written_bits[i_waddr] | i_wmask);
+      end
+    end
+  end else begin : g_words
+    always_ff @(posedge i_clk) begin
+      if (i_we) written[i_waddr] <= 1'b1;
+    end
   end
 
   assign o_known = written[i_raddr];

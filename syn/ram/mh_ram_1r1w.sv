@@ -1,12 +1,14 @@
 module mh_ram_1r1w #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 1024,
+    parameter  bit MASK   = 1'b0,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata,
+    input  logic [ WIDTH-1:0] i_wmask = '1,
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata
@@ -31,8 +33,14 @@ module mh_ram_1r1w #(
   if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
 
-    always_ff @(posedge i_clk) begin
-      if (i_we) mem_r[i_waddr] <= i_wdata;
+    if (MASK) begin : g_masked
+      always_ff @(posedge i_clk) begin
+        if (i_we) mem_r[i_waddr] <= (mem_r[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
+      end
+    end else begin : g_whole
+      always_ff @(posedge i_clk) begin
+        if (i_we) mem_r[i_waddr] <= i_wdata;
+      end
     end
 
     always_ff @(posedge i_clk) begin
@@ -46,6 +54,7 @@ module mh_ram_1r1w #(
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] read_row_r;
     logic [WIDE_W-1:0] wdata_wide;
+    logic [WIDE_W-1:0] wmask_wide;
     logic [ROWS-1:0][WIDE_W-1:0] rdata_row;
 
     // address split
@@ -54,6 +63,7 @@ module mh_ram_1r1w #(
     assign write_row  = (ROWS > 1) ? waddr_pad[MACRO_ADDR_W+:ROW_W] : '0;
     assign read_row   = (ROWS > 1) ? raddr_pad[MACRO_ADDR_W+:ROW_W] : '0;
     assign wdata_wide = WIDE_W'(i_wdata);
+    assign wmask_wide = MASK ? WIDE_W'(i_wmask) : '1;
 
     // the macro is taken to hold its read data while not enabled, as a compiled register file
     // does, so only the row select is registered here
@@ -80,7 +90,7 @@ module mh_ram_1r1w #(
               .waddr_in (waddr_pad[MACRO_ADDR_W-1:0]),
               .raddr_in (raddr_pad[MACRO_ADDR_W-1:0]),
               .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .wmask_in (wmask_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (MACRO_DEPTH == 64) begin : g_64x64
@@ -92,7 +102,7 @@ module mh_ram_1r1w #(
               .waddr_in (waddr_pad[MACRO_ADDR_W-1:0]),
               .raddr_in (raddr_pad[MACRO_ADDR_W-1:0]),
               .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .wmask_in (wmask_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_32x46
@@ -104,7 +114,7 @@ module mh_ram_1r1w #(
               .waddr_in (waddr_pad[MACRO_ADDR_W-1:0]),
               .raddr_in (raddr_pad[MACRO_ADDR_W-1:0]),
               .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}}),
+              .wmask_in (wmask_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end

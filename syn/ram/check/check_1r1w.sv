@@ -1,6 +1,7 @@
 module check_1r1w #(
     parameter int WIDTH = 32,
-    parameter int DEPTH = 1024
+    parameter int DEPTH = 1024,
+    parameter bit MASK  = 1'b0
 ) (
     input  logic i_clk,
     output int   o_checks,
@@ -15,20 +16,24 @@ module check_1r1w #(
   logic [ADDR_W-1:0] raddr = '0;
   logic [ADDR_W-1:0] waddr = '0;
   logic [WIDTH-1:0] wdata = '0;
+  logic [WIDTH-1:0] wmask = '1;
   logic [WIDTH-1:0] rdata;
   logic [WIDTH-1:0] model[DEPTH];
-  bit [DEPTH-1:0] written;
+  bit [DEPTH-1:0][WIDTH-1:0] written;
   logic [WIDTH-1:0] expected;
+  logic [WIDTH-1:0] expected_bits;
   bit expected_valid = 1'b0;
 
   mh_ram_1r1w #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .MASK (MASK)
   ) u_view (
       .i_clk  (i_clk),
       .i_we   (we),
       .i_waddr(waddr),
       .i_wdata(wdata),
+      .i_wmask(wmask),
       .i_re   (re),
       .i_raddr(raddr),
       .o_rdata(rdata)
@@ -40,7 +45,7 @@ module check_1r1w #(
     logic [CHUNKS*32-1:0] random;
     if (expected_valid) begin
       o_checks++;
-      if (rdata != expected) begin
+      if ((rdata & expected_bits) != (expected & expected_bits)) begin
         o_errors++;
         if (o_errors < 5) begin
           $display("1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rdata, expected);
@@ -49,12 +54,15 @@ module check_1r1w #(
     end
     if (re) begin
       expected = model[raddr];
-      expected_valid = written[raddr] && !(we && waddr == raddr);
+      expected_bits = written[raddr];
+      expected_valid = written[raddr] != '0 && !(we && waddr == raddr);
     end
     if (we) begin
-      model[waddr]   = wdata;
-      written[waddr] = 1'b1;
+      model[waddr]   = (model[waddr] & ~wmask) | (wdata & wmask);
+      written[waddr] = written[waddr] | wmask;
     end
+    for (int i = 0; i < CHUNKS; i++) random[i*32+:32] = $urandom();
+    wmask <= MASK ? random[WIDTH-1:0] : '1;
     for (int i = 0; i < CHUNKS; i++) random[i*32+:32] = $urandom();
     re <= $urandom_range(0, 3) != 0;
     we <= $urandom_range(0, 1) != 0;
