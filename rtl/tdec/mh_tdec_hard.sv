@@ -43,17 +43,57 @@ module mh_tdec_hard
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ES_DEPTH = 4;
-  localparam int WORDS_W = K_W - 3;
   localparam int SEG_ADDR_W = $clog2(SEG_MAX);
+  localparam int WORD_OFFS = CRC_STEP;
+  localparam int WORD_W = $clog2(WORD_OFFS);
+  localparam int COUNT_W = WORD_W + 1;
+  localparam int BANK_WORDS = SEG_MAX / WORD_OFFS;
+  localparam int DEC_DEPTH = N_BUFS * BANK_WORDS;
+  localparam int DEC_WIDTH = N_LANES * WORD_OFFS;
+  localparam int DEC_ADDR_W = $clog2(DEC_DEPTH);
 
-  // decision buffers, one flop array of SEG_MAX bits per bank
-  logic [N_BUFS-1:0][N_LANES-1:0][SEG_MAX-1:0] dec_r;
+  // decision buffers, one word per 16 offsets with the sixteen banks side by side
+  function automatic logic [DEC_ADDR_W-1:0] buf_base(input logic [1:0] buf_idx);
+    return DEC_ADDR_W'(buf_idx) * DEC_ADDR_W'(BANK_WORDS);
+  endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (i_wr_valid) begin
-      for (int b = 0; b < N_LANES; b++) dec_r[i_wr_buf][b][SEG_ADDR_W'(i_wr_off)] <= i_wr_bits[b];
+  logic [DEC_ADDR_W-1:0] wr_addr;
+  logic [ DEC_WIDTH-1:0] wr_data;
+  logic [ DEC_WIDTH-1:0] wr_mask;
+  logic                  wr_pad;
+  logic                  rd_en;
+  logic [DEC_ADDR_W-1:0] rd_addr;
+  logic [ DEC_WIDTH-1:0] rd_data;
+
+  // The last offset of a bank also writes zeros over the rest of its word, so that every word
+  // the scanner reads has been written in full.
+  assign wr_pad  = i_wr_off == i_m - 1'b1;
+  assign wr_addr = buf_base(i_wr_buf) + DEC_ADDR_W'(i_wr_off[SEG_ADDR_W-1:WORD_W]);
+
+  always_comb begin
+    for (int b = 0; b < N_LANES; b++) begin
+      for (int n = 0; n < WORD_OFFS; n++) begin
+        wr_data[b*WORD_OFFS+n] = (WORD_W'(n) == i_wr_off[WORD_W-1:0]) && i_wr_bits[b];
+        wr_mask[b*WORD_OFFS+n] = (WORD_W'(n) == i_wr_off[WORD_W-1:0]) ||
+            (wr_pad && WORD_W'(n) > i_wr_off[WORD_W-1:0]);
+      end
     end
   end
+
+  mh_ram_1r1w #(
+      .WIDTH(DEC_WIDTH),
+      .DEPTH(DEC_DEPTH),
+      .MASK (1'b1)
+  ) u_dec (
+      .i_clk  (i_clk),
+      .i_we   (i_wr_valid),
+      .i_waddr(wr_addr),
+      .i_wdata(wr_data),
+      .i_wmask(wr_mask),
+      .i_re   (rd_en),
+      .i_raddr(rd_addr),
+      .o_rdata(rd_data)
+  );
 
   // scan requests, early-stop checks in order and one output read
   typedef struct packed {
@@ -105,9 +145,12 @@ module mh_tdec_hard
   logic                 scan_tb_crc_r;
   logic [      K_W-1:0] scan_filler_r;
   logic [   LANE_W-1:0] scan_bank_r;
-  logic [    OFF_W-1:0] scan_off_r;
-  logic [      K_W-1:0] scan_base_r;
-  logic [  WORDS_W-1:0] scan_left_r;
+  logic [    OFF_W-1:0] scan_rest_r;
+  logic [      K_W-1:0] scan_left_r;
+  logic [DEC_ADDR_W-1:0] scan_addr_r;
+  logic [DEC_ADDR_W-1:0] scan_first_r;
+  logic [  COUNT_W-1:0] scan_count;
+  logic                 scan_last;
   logic                 scan_start;
   logic                 scan_start_out;
   logic                 issue;
@@ -116,15 +159,27 @@ module mh_tdec_hard
   logic                 s1_valid_r;
   logic                 s2_valid_r;
   logic                 crc_done_r;
+  logic                 flush_r;
   logic                 abort;
 
-  assign scan_start_out = !scan_active_r && !s1_valid_r && !s2_valid_r && !crc_done_r && out_pending_r;
-  assign scan_start = scan_start_out || (!scan_active_r && !s1_valid_r && !s2_valid_r &&
-                                         !crc_done_r && es_valid && !i_es_drop);
+  logic scan_idle;
+
+  assign scan_idle = !scan_active_r && !s1_valid_r && !s2_valid_r && !flush_r && !crc_done_r;
+  assign scan_start_out = scan_idle && out_pending_r;
+  assign scan_start = scan_start_out || (scan_idle && es_valid && !i_es_drop);
   assign es_pop = scan_start && !scan_start_out;
   assign abort = (i_es_drop && !scan_out_r) || (i_out_drop && scan_out_r);
-  assign out_room = !scan_out_r || (32'(out_count) + 32'(s1_valid_r) + 32'(s2_valid_r) < OUT_DEPTH);
+
+  // the last read of a block can give two output words
+  assign out_room = !scan_out_r || (32'(out_count) + 32'(s1_valid_r) + 32'(s2_valid_r) +
+                                    32'(scan_last) < OUT_DEPTH);
   assign issue = scan_active_r && out_room;
+
+  // one aligned word of one bank per read, 16 offsets or the rest of the bank
+  assign scan_count = (scan_rest_r >= OFF_W'(WORD_OFFS)) ? COUNT_W'(WORD_OFFS) : COUNT_W'(scan_rest_r);
+  assign scan_last = scan_left_r <= K_W'(WORD_OFFS);
+  assign rd_en = issue;
+  assign rd_addr = scan_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -151,85 +206,134 @@ module mh_tdec_hard
       scan_active_r <= 1'b0;
     end else if (scan_start) begin
       scan_active_r <= 1'b1;
-    end else if (issue && scan_left_r == WORDS_W'(1)) begin
+    end else if (issue && scan_last) begin
       scan_active_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (scan_start) begin
+      logic [1:0] buf_idx;
+      buf_idx = scan_start_out ? out_buf_r : es_head.buf_idx;
       scan_out_r <= scan_start_out;
-      scan_buf_r <= scan_start_out ? out_buf_r : es_head.buf_idx;
+      scan_buf_r <= buf_idx;
       scan_half_r <= es_head.half;
       scan_k_r <= scan_start_out ? out_k_r : i_k;
       scan_m_r <= scan_start_out ? out_m_r : i_m;
       scan_tb_crc_r <= scan_start_out ? out_tb_crc_r : i_tb_crc;
       scan_filler_r <= scan_start_out ? out_filler_r : i_filler;
-      scan_left_r <= WORDS_W'(((scan_start_out ? out_k_r : i_k) + K_W'(15)) >> 4);
+      scan_left_r <= scan_start_out ? out_k_r : i_k;
+      scan_rest_r <= scan_start_out ? out_m_r : i_m;
       scan_bank_r <= '0;
-      scan_off_r <= '0;
-      scan_base_r <= '0;
+      scan_addr_r <= buf_base(buf_idx);
+      scan_first_r <= buf_base(buf_idx);
     end else if (issue) begin
-      scan_left_r <= scan_left_r - 1'b1;
-      scan_base_r <= scan_base_r + K_W'(16);
-      if (scan_off_r + OFF_W'(16) >= scan_m_r) begin
+      scan_left_r <= scan_left_r - K_W'(scan_count);
+      if (scan_rest_r <= OFF_W'(WORD_OFFS)) begin
         scan_bank_r <= scan_bank_r + 1'b1;
-        scan_off_r  <= scan_off_r + OFF_W'(16) - scan_m_r;
+        scan_rest_r <= scan_m_r;
+        scan_addr_r <= scan_first_r;
       end else begin
-        scan_off_r <= scan_off_r + OFF_W'(16);
+        scan_rest_r <= scan_rest_r - OFF_W'(WORD_OFFS);
+        scan_addr_r <= scan_addr_r + 1'b1;
       end
     end
   end
 
-  // sixteen bits from the end of one bank and the start of the next
-  logic [        CRC_STEP-1:0] s2_word_r;
-  logic                        s2_last_r;
-  logic                        s2_half_r;
-  logic [        CRC_STEP-1:0] s1_low_r;
-  logic [        CRC_STEP-1:0] s1_high_r;
-  logic [           OFF_W-1:0] s1_rest_r;
-  logic [             K_W-1:0] s1_base_r;
-  logic                        s1_last_r;
-  logic                        s1_half_r;
-  logic [SEG_MAX+CRC_STEP-1:0] bank_bits;
-  logic [          LANE_W-1:0] next_bank;
-
-  assign bank_bits = {{CRC_STEP{1'b0}}, dec_r[scan_buf_r][scan_bank_r]};
-  assign next_bank = scan_bank_r + 1'b1;
+  // read data in, sixteen natural-order bits out, across the bank boundaries
+  logic [           CRC_STEP-1:0] s2_word_r;
+  logic                           s2_last_r;
+  logic                           s2_half_r;
+  logic [             LANE_W-1:0] s1_bank_r;
+  logic [            COUNT_W-1:0] s1_count_r;
+  logic                           s1_last_r;
+  logic [         2*WORD_OFFS-1:0] pack_r;
+  logic [             WORD_W-1:0] pack_fill_r;
+  logic [                K_W-1:0] out_base_r;
+  logic [          WORD_OFFS-1:0] slice;
+  logic [         2*WORD_OFFS-1:0] merged;
+  logic [            COUNT_W-1:0] total;
+  logic                           emit;
+  logic                           emit_last;
+  logic [          WORD_OFFS-1:0] emit_word;
+  logic [         2*WORD_OFFS-1:0] pack_nxt;
+  logic [             WORD_W-1:0] pack_fill_nxt;
+  logic                           flush_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || abort) begin
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       crc_done_r <= 1'b0;
+      flush_r <= 1'b0;
     end else begin
       s1_valid_r <= issue;
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r <= emit;
       crc_done_r <= s2_valid_r && s2_last_r;
+      flush_r <= flush_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_low_r  <= bank_bits[SEG_ADDR_W'(scan_off_r)+:CRC_STEP];
-    s1_high_r <= (32'(next_bank) < N_LANES) ? dec_r[scan_buf_r][next_bank][CRC_STEP-1:0] : '0;
-    s1_rest_r <= scan_m_r - scan_off_r;
-    s1_base_r <= scan_base_r;
-    s1_last_r <= scan_left_r == WORDS_W'(1);
-    s1_half_r <= scan_k_r[3];
+    if (issue) begin
+      s1_bank_r  <= scan_bank_r;
+      s1_count_r <= scan_count;
+      s1_last_r  <= scan_last;
+    end
   end
 
+  // bits of the bank past the count are cleared before the merge
+  assign slice = rd_data[s1_bank_r*WORD_OFFS+:WORD_OFFS] &
+      ~({WORD_OFFS{1'b1}} << s1_count_r);
+  assign merged = pack_r | ((2 * WORD_OFFS)'(slice) << pack_fill_r);
+  assign total = COUNT_W'(pack_fill_r) + s1_count_r;
+
+  always_comb begin
+    emit = 1'b0;
+    emit_last = 1'b0;
+    emit_word = pack_r[WORD_OFFS-1:0];
+    pack_nxt = pack_r;
+    pack_fill_nxt = pack_fill_r;
+    flush_nxt = 1'b0;
+    if (flush_r) begin
+      emit = 1'b1;
+      emit_last = 1'b1;
+    end else if (s1_valid_r) begin
+      emit_word = merged[WORD_OFFS-1:0];
+      if (total >= COUNT_W'(WORD_OFFS)) begin
+        emit = 1'b1;
+        emit_last = s1_last_r && total == COUNT_W'(WORD_OFFS);
+        flush_nxt = s1_last_r && total != COUNT_W'(WORD_OFFS);
+        pack_nxt = merged >> WORD_OFFS;
+        pack_fill_nxt = WORD_W'(total - COUNT_W'(WORD_OFFS));
+      end else begin
+        emit = s1_last_r;
+        emit_last = s1_last_r;
+        pack_nxt = merged;
+        pack_fill_nxt = WORD_W'(total);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scan_start) begin
+      pack_r <= '0;
+      pack_fill_r <= '0;
+      out_base_r <= '0;
+    end else begin
+      pack_r <= pack_nxt;
+      pack_fill_r <= pack_fill_nxt;
+      if (emit) out_base_r <= out_base_r + K_W'(WORD_OFFS);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < CRC_STEP; n++) begin
-      logic bit_value;
-      bit_value = (OFF_W'(n) < s1_rest_r) ? s1_low_r[n] : s1_high_r[4'(OFF_W'(n)-s1_rest_r)];
       // fillers lead the block and are read as zero by the transport-block check
-      if (scan_tb_crc_r && (s1_base_r + K_W'(n) < scan_filler_r)) bit_value = 1'b0;
-      if (s1_last_r && s1_half_r && n >= CRC_HALF) bit_value = 1'b0;
-      s2_word_r[n] <= bit_value;
+      s2_word_r[n] <= emit_word[n] && !(scan_tb_crc_r && (out_base_r + K_W'(n) < scan_filler_r));
     end
-    s2_last_r <= s1_last_r;
-    s2_half_r <= s1_last_r && s1_half_r;
+    s2_last_r <= emit_last;
+    s2_half_r <= emit_last && scan_k_r[3];
   end
 
   logic crc_zero;
@@ -320,6 +424,11 @@ module mh_tdec_hard
   a_no_write_under_scan :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid && (scan_active_r || s1_valid_r) |-> i_wr_buf != scan_buf_r);
+  a_read_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_en && i_wr_valid |-> rd_addr != wr_addr);
+  a_flush_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !s1_valid_r && !scan_active_r);
   a_crc_zero_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_zero == (crc_value == '0));
 `endif
