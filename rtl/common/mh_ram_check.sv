@@ -27,7 +27,7 @@ module mh_ram_check #(
   // words written since power-up
   if (MASK) begin : g_bits
     // A masked word counts as written once every bit of it has been written.
-    bit [DEPTH-1:0][WIDTH-1:0] written_bits;
+    bit [WIDTH-1:0] written_bits[DEPTH];
 
     always_ff @(posedge i_clk) begin
       if (i_we) begin

@@ -126,43 +126,43 @@ module mh_tdec_hard
   );
 
   // output geometry is held for the whole read, the checks use the decoding block's
-  logic                 out_pending_r;
-  logic [          1:0] out_buf_r;
-  logic [      K_W-1:0] out_k_r;
-  logic [    OFF_W-1:0] out_m_r;
-  logic                 out_tb_crc_r;
-  logic [      K_W-1:0] out_filler_r;
+  logic                  out_pending_r;
+  logic [           1:0] out_buf_r;
+  logic [       K_W-1:0] out_k_r;
+  logic [     OFF_W-1:0] out_m_r;
+  logic                  out_tb_crc_r;
+  logic [       K_W-1:0] out_filler_r;
 
   // scanner
-  logic                 scan_active_r;
-  logic                 scan_out_r;
-  logic [          1:0] scan_buf_r;
-  logic [   HALF_W-1:0] scan_half_r;
+  logic                  scan_active_r;
+  logic                  scan_out_r;
+  logic [           1:0] scan_buf_r;
+  logic [    HALF_W-1:0] scan_half_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [      K_W-1:0] scan_k_r;
+  logic [       K_W-1:0] scan_k_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [    OFF_W-1:0] scan_m_r;
-  logic                 scan_tb_crc_r;
-  logic [      K_W-1:0] scan_filler_r;
-  logic [   LANE_W-1:0] scan_bank_r;
-  logic [    OFF_W-1:0] scan_rest_r;
-  logic [      K_W-1:0] scan_left_r;
+  logic [     OFF_W-1:0] scan_m_r;
+  logic                  scan_tb_crc_r;
+  logic [       K_W-1:0] scan_filler_r;
+  logic [    LANE_W-1:0] scan_bank_r;
+  logic [     OFF_W-1:0] scan_rest_r;
+  logic [       K_W-1:0] scan_left_r;
   logic [DEC_ADDR_W-1:0] scan_addr_r;
   logic [DEC_ADDR_W-1:0] scan_first_r;
-  logic [  COUNT_W-1:0] scan_count;
-  logic                 scan_last;
-  logic                 scan_start;
-  logic                 scan_start_out;
-  logic                 issue;
-  logic                 out_room;
-  logic [OUT_CNT_W-1:0] out_count;
-  logic                 s1_valid_r;
-  logic                 s2_valid_r;
-  logic                 crc_done_r;
-  logic                 flush_r;
-  logic                 abort;
+  logic [   COUNT_W-1:0] scan_count;
+  logic                  scan_last;
+  logic                  scan_start;
+  logic                  scan_start_out;
+  logic                  issue;
+  logic                  out_room;
+  logic [ OUT_CNT_W-1:0] out_count;
+  logic                  s1_valid_r;
+  logic                  s2_valid_r;
+  logic                  crc_done_r;
+  logic                  flush_r;
+  logic                  abort;
 
-  logic scan_idle;
+  logic                  scan_idle;
 
   assign scan_idle = !scan_active_r && !s1_valid_r && !s2_valid_r && !flush_r && !crc_done_r;
   assign scan_start_out = scan_idle && out_pending_r;
@@ -241,24 +241,24 @@ module mh_tdec_hard
   end
 
   // read data in, sixteen natural-order bits out, across the bank boundaries
-  logic [           CRC_STEP-1:0] s2_word_r;
-  logic                           s2_last_r;
-  logic                           s2_half_r;
-  logic [             LANE_W-1:0] s1_bank_r;
-  logic [            COUNT_W-1:0] s1_count_r;
-  logic                           s1_last_r;
-  logic [         2*WORD_OFFS-1:0] pack_r;
-  logic [             WORD_W-1:0] pack_fill_r;
-  logic [                K_W-1:0] out_base_r;
-  logic [          WORD_OFFS-1:0] slice;
-  logic [         2*WORD_OFFS-1:0] merged;
-  logic [            COUNT_W-1:0] total;
-  logic                           emit;
-  logic                           emit_last;
-  logic [          WORD_OFFS-1:0] emit_word;
-  logic [         2*WORD_OFFS-1:0] pack_nxt;
-  logic [             WORD_W-1:0] pack_fill_nxt;
-  logic                           flush_nxt;
+  logic [   CRC_STEP-1:0] s2_word_r;
+  logic                   s2_last_r;
+  logic                   s2_half_r;
+  logic [     LANE_W-1:0] s1_bank_r;
+  logic [    COUNT_W-1:0] s1_count_r;
+  logic                   s1_last_r;
+  logic [2*WORD_OFFS-1:0] pack_r;
+  logic [     WORD_W-1:0] pack_fill_r;
+  logic [        K_W-1:0] out_base_r;
+  logic [  WORD_OFFS-1:0] slice;
+  logic [2*WORD_OFFS-1:0] merged;
+  logic [    COUNT_W-1:0] total;
+  logic                   emit;
+  logic                   emit_last;
+  logic [  WORD_OFFS-1:0] emit_word;
+  logic [2*WORD_OFFS-1:0] pack_nxt;
+  logic [     WORD_W-1:0] pack_fill_nxt;
+  logic                   flush_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || abort) begin
@@ -283,10 +283,9 @@ module mh_tdec_hard
   end
 
   // bits of the bank past the count are cleared before the merge
-  assign slice = rd_data[s1_bank_r*WORD_OFFS+:WORD_OFFS] &
-      ~({WORD_OFFS{1'b1}} << s1_count_r);
+  assign slice  = rd_data[s1_bank_r*WORD_OFFS+:WORD_OFFS] & ~({WORD_OFFS{1'b1}} << s1_count_r);
   assign merged = pack_r | ((2 * WORD_OFFS)'(slice) << pack_fill_r);
-  assign total = COUNT_W'(pack_fill_r) + s1_count_r;
+  assign total  = COUNT_W'(pack_fill_r) + s1_count_r;
 
   always_comb begin
     emit = 1'b0;

@@ -59,8 +59,8 @@ module tb_views;
     end
     for (int i = 0; i < N_RW; i++) begin
       kind = RW_MASK[i] ? " with mask" : "";
-      $display("mh_ram_1r1w %0d x %0d%s: %0d reads checked, %0d wrong", RW_DEPTH[i],
-               RW_WIDTH[i], kind, rw_checks[i], rw_errors[i]);
+      $display("mh_ram_1r1w %0d x %0d%s: %0d reads checked, %0d wrong", RW_DEPTH[i], RW_WIDTH[i],
+               kind, rw_checks[i], rw_errors[i]);
       checks += rw_checks[i];
       errors += rw_errors[i];
       if (rw_checks[i] < CYCLES / 4) idle = 1'b1;
