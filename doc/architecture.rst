@@ -403,17 +403,32 @@ read takes as long as a half-iteration, so its verdict arrives while the
 half-iteration after next is already writing, and that is why two buffers are
 not enough.
 
-The three buffers (18,432 bits) are held in flip-flops, sixteen lane arrays of
-384 bits each. A write places one bit in each of the sixteen banks at one
-offset, in QPP order during the interleaved half-iteration, while a read takes
-16 consecutive offsets of one bank. A macro word can be laid out for one of the
-two accesses only, and the other would need a transposition of the whole
-buffer, so the decision buffers stay off the macros. This is not the cheaper
-choice in area. Synthesized alone (``make synth UNIT=mh_tdec_hard``), the
-buffers with their read multiplexers and the CRC check take 106,327 cells,
-18,770 flip-flops and about 15,000 square micrometres, while the same bits on
-the macros that the RAM view picks (six fakeram7_256x32) would take about
-2,100 square micrometres before any transposition logic.
+The three buffers (18,432 bits) share one one-read-one-write array of 72 words
+of 256 bits with a bit write mask (``u_hard.u_dec``). A word holds 16
+consecutive offsets of all sixteen banks, bank ``b`` in bits ``16b`` to
+``16b + 15``, and buffer ``n`` starts at word ``24n``. A write places one bit in
+each bank at one offset, in QPP order during the interleaved half-iteration,
+and the mask limits it to those sixteen bits. The write of offset ``M - 1``
+also clears the rest of its word in every bank, so every word that is read has
+been written in full. The buffer being read is never written until it is free
+again, so a read never meets a write of the same word.
+
+A check or output read takes one word per cycle and keeps the 16 bits of one
+bank. When M is not a multiple of 16, the last word of a bank holds fewer bits,
+and a packing register carries the remainder into the next 16-bit word in
+natural order. The last word of a block can leave two output words, the second
+one cycle later. A read therefore takes ``P * ceil(M / 16)`` cycles instead of
+``ceil(K / 16)``. Both are 384 at K = 6,144, and the read stays shorter than the
+``M + W`` read cycles of a half-iteration.
+
+Held in flip-flops, as sixteen lane arrays of 384 bits, the buffers with their
+read multiplexers and the CRC check took 106,327 cells, 18,770 flip-flops and
+about 15,000 square micrometres (``make synth UNIT=mh_tdec_hard`` on the
+earlier RTL). On the four fakeregfile_128x64 that the RAM view picks for the
+array, the whole decoder synthesizes to 284,477 cells, 26,928 flip-flops and
+66,000 square micrometres, against 371,638 cells, 45,326 flip-flops and 77,600
+square micrometres with the buffers in flip-flops (``make synth UNIT=mh_tdec``),
+and still meets 2.504 ns at the slow corner before placement.
 
 With early stop on, the first half-iteration ``h`` whose decisions pass ends
 the block. The half-iteration in flight is cancelled, the output is read from
