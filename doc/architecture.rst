@@ -655,8 +655,8 @@ Budgets
      - 384 x 16 x 7 bits
      - one-read-one-write, one 16-lane word per offset
    * - decoder decisions
-     - 3 x 6,144 bits
-     - flip-flops
+     - 72 x 256 bits (three buffers)
+     - one-read-one-write with bit write mask, 16 offsets of every bank per word
    * - encoder bit buffers
      - 2 x 6,144 bits, held as 16-bit words and as two 8-bit banks
      - single-port per copy and buffer
