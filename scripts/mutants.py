@@ -7,7 +7,6 @@ run:    python3 scripts/mutants.py run [-j N] [--single] [id ...]
 prune:  python3 scripts/mutants.py prune
 eqy:    python3 scripts/mutants.py eqy <id> <module>
 induct: python3 scripts/mutants.py induct <id> <module> [--seq N] [--deep] [--no-struct] [--param P=V]
-miter:  python3 scripts/mutants.py miter <id> <module> [--engine E] [--depth N]
 prove:  python3 scripts/mutants.py prove [id ...]   (every proof of dv/mutants_equivalent.txt)
 
 The run builds one copy of the design in which every row sits behind its own run-time
@@ -249,7 +248,7 @@ def prune(args):
 
 
 def equivalent_rows():
-    """Rows proved equivalent (eqy, yosys induction or an sby miter): id -> module of the proof."""
+    """Rows proved equivalent (eqy or yosys induction): id -> module of the proof."""
     proofs = {}
     if EQUIVALENT.exists():
         for line in EQUIVALENT.read_text().splitlines():
@@ -1252,48 +1251,12 @@ def induct(args):
     return 0 if proved else 1
 
 
-def miter(args):
-    """Prove a surviving row equivalent with sby on a miter of the module and its faulty copy:
-    dv/mutants_proofs/<id>.sv holds module miter, which instantiates the module and
-    <module>_mutant, states the interface rules of its neighbours and compares the outputs."""
-    row = next(row for row in read_table() if row["id"] == args.id)
-    wrapper = ROOT / "dv" / "mutants_proofs" / f"{row['id']}.sv"
-    work = ROOT / "build" / "miter" / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    lines = apply_row((ROOT / row["file"]).read_text().splitlines(keepends=True), row)
-    if lines is None:
-        print(f"{row['id']}: line gone since the draw")
-        return 1
-    text, renamed = re.subn(rf"^module\s+{args.top}\b", f"module {args.top}_mutant", "".join(lines),
-                            flags=re.MULTILINE)
-    if renamed != 1:
-        print(f"{row['id']}: {row['file']} holds no module {args.top}")
-        return 1
-    gate_file = work / f"{args.top}_mutant.sv"
-    gate_file.write_text(text)
-    sources = [str(ROOT / name) for name in file_list("rtl/mh.f")]
-    params = " ".join(f"-G {value}" for value in args.param)
-    (work / "miter.sby").write_text(
-        "[options]\nmode prove\n" + (f"depth {args.depth}\n" if args.depth else "") +
-        f"\n[engines]\n{args.engine}\n\n[script]\n"
-        f"read_slang -D FORMAL -D SYNTHESIS {' '.join(sources)} {gate_file} {wrapper} --top miter {params}\n"
-        "prep -top miter\n")
-    result = subprocess.run(["sby", "-f", "miter.sby"], cwd=work, capture_output=True, text=True)
-    status = (work / "miter" / "status").read_text().split()[0] if (work / "miter" / "status").exists() else "ERROR"
-    proved = result.returncode == 0 and status == "PASS"
-    print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved (' + status + ')'} on a miter of {args.top}")
-    if not proved:
-        print(result.stdout[-1500:])
-    return 0 if proved else 1
-
-
-PROVERS = {"eqy": eqy, "induct": induct, "miter": miter}
+PROVERS = {"eqy": eqy, "induct": induct}
 
 
 def prove(args):
     """Rerun the proofs of dv/mutants_equivalent.txt: each line is id, module, prover[:options]
-    and the reason; options are no-struct, deep, seq=N, blacklist=a+b, depth=N, engine=pdr|smtbmc, P=V."""
+    and the reason; options are no-struct, deep, seq=N, blacklist=a+b and P=V."""
     failed = []
     for line in EQUIVALENT.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
@@ -1303,7 +1266,7 @@ def prove(args):
             continue
         name, _, options = how.partition(":")
         sub = argparse.Namespace(id=row_id, top=top, seq=4, param=[], deep=False, no_struct=False,
-                                 engine="abc pdr", depth=0, blacklist=[])
+                                 blacklist=[])
         for option in filter(None, options.split(",")):
             key, _, value = option.partition("=")
             if key == "no-struct":
@@ -1312,12 +1275,8 @@ def prove(args):
                 sub.deep = True
             elif key == "seq":
                 sub.seq = int(value)
-            elif key == "depth":
-                sub.depth = int(value)
             elif key == "blacklist":
                 sub.blacklist += value.split("+")
-            elif key == "engine":
-                sub.engine = {"pdr": "abc pdr", "smtbmc": "smtbmc bitwuzla"}[value]
             else:
                 sub.param.append(option)
         if name not in PROVERS:
@@ -1366,19 +1325,11 @@ def main():
     i.add_argument("--blacklist", action="append", default=[], help="internal signal left unpaired")
     i.add_argument("--no-struct", action="store_true",
                    help="no structural merging, which pairs cells whose inputs differ by the fault")
-    m = sub.add_parser("miter")
-    m.add_argument("id")
-    m.add_argument("top")
-    m.add_argument("--engine", default="abc pdr")
-    m.add_argument("--depth", type=int, default=0)
-    m.add_argument("--param", action="append", default=[], help="NAME=VALUE for the miter")
     v = sub.add_parser("prove")
     v.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "prove":
         return prove(args)
-    if args.command == "miter":
-        return miter(args)
     if args.command == "induct":
         return induct(args)
     if args.command == "eqy":
