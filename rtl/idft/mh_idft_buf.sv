@@ -25,6 +25,8 @@ module mh_idft_buf
   localparam int Q_CNT_W = $clog2(Q_DEPTH + 1);
   localparam int D_DEPTH = IDFT_DESC_DEPTH;
   localparam int D_CNT_W = $clog2(D_DEPTH + 1);
+  localparam int S_DEPTH = IDFT_STAMP_DEPTH;
+  localparam int S_CNT_W = $clog2(S_DEPTH + 1);
   localparam int END_W = $clog2(D_DEPTH + 3) + 1;
 
   typedef struct packed {
@@ -33,11 +35,6 @@ module mh_idft_buf
     logic [A_W-1:0] word;
     idft_cplx_t data;
   } queue_t;
-
-  typedef struct packed {
-    logic [6:0] num_rb;
-    logic [T_W-1:0] time_in;
-  } desc_t;
 
   function automatic logic bank_of(input logic [A_W-1:0] addr);
     return ^(addr & IDFT_BANK_MASK);
@@ -139,32 +136,62 @@ module mh_idft_buf
     end
   end
 
-  // symbol queue
-  desc_t desc_in;
-  desc_t desc_head;
-  logic desc_valid;
-  logic desc_pop;
+  // symbol sizes
+  logic size_ready;
+  logic size_valid;
+  logic size_pop;
+  logic [6:0] size_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [D_CNT_W-1:0] desc_count;
+  logic [D_CNT_W-1:0] size_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign desc_in.num_rb  = i_wr.num_rb;
-  assign desc_in.time_in = time_r;
-
   mh_fifo #(
-      .WIDTH($bits(desc_t)),
+      .WIDTH(7),
       .DEPTH(D_DEPTH)
-  ) u_desc (
+  ) u_size (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(wr_fire && wr_first),
-      .o_ready(desc_ready),
-      .i_data (desc_in),
-      .o_valid(desc_valid),
-      .i_ready(desc_pop),
-      .o_data (desc_head),
-      .o_count(desc_count)
+      .o_ready(size_ready),
+      .i_data (i_wr.num_rb),
+      .o_valid(size_valid),
+      .i_ready(size_pop),
+      .o_data (size_head),
+      .o_count(size_count)
   );
+
+  // arrival times of the symbols not yet due
+  // A symbol is due IDFT_DELAY cycles after its first element. Its time leaves the queue in
+  // exactly that cycle, because times arrive at most one a cycle and leave the same way, so no
+  // age in the queue exceeds IDFT_DELAY and an 11-bit time never wraps.
+  logic stamp_ready;
+  logic stamp_valid;
+  logic stamp_pop;
+  logic [T_W-1:0] stamp_head;
+  logic [T_W-1:0] stamp_age;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [S_CNT_W-1:0] stamp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [END_W-1:0] due_r;
+
+  mh_fifo #(
+      .WIDTH(T_W),
+      .DEPTH(S_DEPTH)
+  ) u_stamp (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wr_fire && wr_first),
+      .o_ready(stamp_ready),
+      .i_data (time_r),
+      .o_valid(stamp_valid),
+      .i_ready(stamp_pop),
+      .o_data (stamp_head),
+      .o_count(stamp_count)
+  );
+
+  assign stamp_age  = time_r - stamp_head;
+  assign stamp_pop  = stamp_valid && (stamp_age >= T_W'(IDFT_DELAY));
+  assign desc_ready = size_ready && stamp_ready;
 
   // read address stage
   logic rd_a_valid_r;
@@ -249,73 +276,43 @@ module mh_idft_buf
     end
   end
 
-  // head and next symbol; a symbol is read no earlier than IDFT_DELAY cycles after its first
-  // element, so that the unit latency does not depend on the size
+  // due symbols, counted in arrival order, so the oldest held symbol is due when any is
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) due_r <= '0;
+    else due_r <= due_r + END_W'(stamp_pop) - END_W'(rd_pop);
+  end
+
+  // head and next symbol
   logic head_valid_r;
   logic [6:0] head_num_rb_r;
-  logic [T_W-1:0] head_time_r;
-  logic head_due_r;
   idft_plan_t head_plan_r;
   logic next_valid_r;
   logic [6:0] next_num_rb_r;
-  logic [T_W-1:0] next_time_r;
-  logic next_due_r;
   logic head_take;
-  logic head_age_ok;
-  logic next_age_ok;
-
-  // The age wraps, so a symbol that reaches the next slot more than 2^T_W - IDFT_DELAY cycles
-  // after its first element waits up to IDFT_DELAY cycles more. Only a downstream stall that
-  // long holds a symbol in the queue, and no element is lost.
-  function automatic logic age_ok(input logic [T_W-1:0] now, input logic [T_W-1:0] stamp);
-    logic [T_W-1:0] age;
-    age = now - stamp;
-    return age >= T_W'(IDFT_DELAY);
-  endfunction
 
   assign head_take = rd_pop || !head_valid_r;
-  assign desc_pop = desc_valid && (!next_valid_r || head_take);
-  assign head_age_ok = age_ok(time_r, head_time_r);
-  assign next_age_ok = age_ok(time_r, next_time_r);
+  assign size_pop  = size_valid && (!next_valid_r || head_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
-      head_due_r   <= 1'b0;
       next_valid_r <= 1'b0;
-      next_due_r   <= 1'b0;
     end else begin
-      if (head_take) begin
-        head_valid_r <= next_valid_r;
-        head_due_r   <= next_valid_r && (next_due_r || next_age_ok);
-      end else begin
-        head_due_r <= head_due_r || head_age_ok;
-      end
-      if (desc_pop) begin
-        next_valid_r <= 1'b1;
-        next_due_r   <= 1'b0;
-      end else if (head_take) begin
-        next_valid_r <= 1'b0;
-        next_due_r   <= 1'b0;
-      end else begin
-        next_due_r <= next_valid_r && (next_due_r || next_age_ok);
-      end
+      if (head_take) head_valid_r <= next_valid_r;
+      if (size_pop) next_valid_r <= 1'b1;
+      else if (head_take) next_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (head_take && next_valid_r) begin
       head_num_rb_r <= next_num_rb_r;
-      head_time_r   <= next_time_r;
       head_plan_r   <= idft_plan(next_num_rb_r);
     end
-    if (desc_pop) begin
-      next_num_rb_r <= desc_head.num_rb;
-      next_time_r   <= desc_head.time_in;
-    end
+    if (size_pop) next_num_rb_r <= size_head;
   end
 
-  assign o_rd_avail  = head_valid_r && head_due_r && (ends_r[0] != '0) && (ends_r[1] != '0);
+  assign o_rd_avail  = head_valid_r && (due_r != '0) && (ends_r[0] != '0) && (ends_r[1] != '0);
   assign o_rd_plan   = head_plan_r;
   assign o_rd_num_rb = head_num_rb_r;
 
@@ -372,6 +369,34 @@ module mh_idft_buf
   a_ends_follow_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_pop |-> ends_r[0] != '0 && ends_r[1] != '0);
+  a_stamp_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stamp_valid |-> stamp_age <= T_W'(IDFT_DELAY));
+  a_due_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(due_r) <= int'(size_count) + int'(next_valid_r) + int'(head_valid_r));
+
+  // The time queue can only be full while a symbol cut short by a kill is less than
+  // IDFT_DELAY cycles old, because full-length symbols arrive at least 12 cycles apart.
+  int sym_writes;
+  int short_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sym_writes <= 0;
+      short_wait <= 0;
+    end else begin
+      if (short_wait > 0) short_wait <= short_wait - 1;
+      if (wr_fire) begin
+        sym_writes <= i_wr.sym_last ? 0 : sym_writes + 1;
+        if (i_wr.sym_last && sym_writes + 1 < 12 * int'(i_wr.num_rb)) short_wait <= IDFT_DELAY;
+      end
+    end
+  end
+
+  a_stamp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && wr_first && !stamp_ready |-> short_wait != 0);
 `endif
 
 endmodule

@@ -16,7 +16,11 @@ package mh_idft_pkg;
   localparam int IDFT_BANK_WORDS = 2048;
   localparam logic [IDFT_ADDR_W-1:0] IDFT_BANK_MASK = 11'h061;
   localparam int IDFT_DELAY = IDFT_N_MAX;
-  localparam int IDFT_TIME_W = 14;
+  localparam int IDFT_TIME_W = 11;
+  // A symbol of full length is written over at least 12 cycles, so at most IDFT_DELAY / 12
+  // symbols arrive within IDFT_DELAY cycles. One more entry lets the oldest leave in the cycle
+  // in which the next one arrives.
+  localparam int IDFT_STAMP_DEPTH = IDFT_DELAY / 12 + 1;
   localparam int IDFT_QUEUE_DEPTH = 13;
   // largest write queue backlog for any traffic, from the bank balance of the address orders
   localparam int IDFT_QUEUE_BOUND = 12;

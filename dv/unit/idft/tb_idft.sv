@@ -618,6 +618,21 @@ module tb_idft;
                   dut.u_out.u_buf.head_valid_r, int'(dut.u_out.u_buf.head_num_rb_r));
   end
 
+  // arrival time queue occupancy of every buffer
+  int stamp_peak[BUFFERS];
+
+  for (genvar k = 0; k < BUFFERS - 1; k++) begin : g_stamp_probe
+    always @(posedge clk) begin
+      if (rst_n && int'(dut.g_stage[k].u_stage.u_buf.stamp_count) > stamp_peak[k])
+        stamp_peak[k] = int'(dut.g_stage[k].u_stage.u_buf.stamp_count);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.u_out.u_buf.stamp_count) > stamp_peak[BUFFERS-1])
+      stamp_peak[BUFFERS-1] = int'(dut.u_out.u_buf.stamp_count);
+  end
+
   task automatic report_queues();
     string line;
     $display(
@@ -631,6 +646,9 @@ module tb_idft;
     line = "write queue peak depth over the whole run:";
     for (int k = 0; k < BUFFERS; k++) line = {line, $sformatf(" %0d", q_peak[k])};
     $display("%s", line);
+    line = "arrival time queue peak over the whole run:";
+    for (int k = 0; k < BUFFERS; k++) line = {line, $sformatf(" %0d", stamp_peak[k])};
+    $display("%s (depth %0d)", line, IDFT_STAMP_DEPTH);
     for (int k = 0; k < BUFFERS; k++) begin
       if (q_peak[k] >= IDFT_QUEUE_DEPTH) begin
         errors++;
