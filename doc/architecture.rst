@@ -143,7 +143,34 @@ the unit whatever its size, and symbols leave with the spacing they arrived
 with, so a change of M between jobs leaves no idle output. The ring holds the
 symbol being read, 1,200 cycles of later symbols and a 1,200-element symbol
 being written. A symbol waits at the input of a stage only while the words it
-needs are still taken or 128 symbols already wait there.
+needs are still taken, 128 symbols already wait there or its arrival time finds
+no room (see below).
+
+The read delay is the same for every M. A stage can read a symbol only once its
+last element is in, so a symbol of N elements is read no earlier than N cycles
+after its first element. If the delay followed the symbol's own size, a step
+from N1 to a larger N2 between jobs back to back would leave N2 - N1 idle cycles
+in each of the seven buffers, up to 8,316 cycles from M = 1 to M = 100 against
+the 300-cycle allowance. The delay of a symbol would have to cover the largest
+symbol still to come behind it, which the unit does not know when the symbol
+is read, so a small-M job keeps the latency of the largest size.
+
+Each buffer keeps the M of its symbols in a 128-entry queue and the arrival
+time of every first element in a separate queue of 11-bit times. A time leaves
+its queue in the cycle in which its symbol has waited 1,200 cycles, and a count
+of due symbols then lets the oldest symbol be read. Times arrive at most one per
+cycle and leave in arrival order at most one per cycle, so none waits longer
+than 1,200 cycles and the 11-bit time never wraps while it waits. A symbol of
+full length is written over at least 12 cycles, so at most 100 times are queued
+in any cycle before the oldest leaves. The queue holds 101, so that a new time
+can arrive in the cycle in which the oldest one leaves. Only a symbol cut short
+by a kill at the input can fill it, and the next symbol then waits at the input
+of stage 0. The seven buffers hold 7,777 bits of times and 6,272 bits of sizes
+in flip-flops, both below the 16 kbit above which a set of small arrays of one
+purpose goes onto macros. An assertion
+(``a_stamp_room``) fails if a time finds the queue full more than 1,200 cycles
+after the last symbol cut short, and the unit test reaches 100 entries in every
+buffer.
 
 Writes wait in a 13-entry queue per bank and enter the bank in a cycle in which
 no read uses it. A read that is held by a stall further down does not block its
