@@ -190,6 +190,8 @@ module mh_idft
   logic [META_PTR_W:0] meta_count_r;
   logic meta_fetch;
   logic meta_fetch_r;
+  logic meta_write_r;
+  meta_entry_t meta_wdata_r;
   logic [$bits(meta_entry_t)-1:0] meta_rdata;
   logic near_ready;
   logic near_valid;
@@ -213,19 +215,26 @@ module mh_idft
   assign push_entry.epoch = epoch_r[meta_in.slot];
   assign push_entry.dead = push_dead;
 
-  // the queue ram is written at once and read ahead into a short queue when it is not written
-  assign meta_fetch = !meta_push && (meta_count_r != '0) &&
+  // The queue ram is written one cycle after the push, because the push follows the input
+  // handshake and the address pins of the ram tiles leave no time for it in the same cycle.
+  // The count includes the pending write, and a read ahead into the short queue waits for a
+  // cycle without a write, so every entry it reads is written.
+  assign meta_fetch = !meta_write_r && (meta_count_r != '0) &&
       (int'(near_count) + int'(meta_fetch_r) < NEAR_DEPTH - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (meta_push) meta_wdata_r <= push_entry;
+  end
 
   mh_ram_sp #(
       .WIDTH($bits(meta_entry_t)),
       .DEPTH(META_DEPTH)
   ) u_meta_ram (
       .i_clk  (i_clk),
-      .i_en   (meta_push || meta_fetch),
-      .i_we   (meta_push),
-      .i_addr (meta_push ? meta_wr_ptr_r : meta_rd_ptr_r),
-      .i_wdata(push_entry),
+      .i_en   (meta_write_r || meta_fetch),
+      .i_we   (meta_write_r),
+      .i_addr (meta_write_r ? meta_wr_ptr_r : meta_rd_ptr_r),
+      .i_wdata(meta_wdata_r),
       .o_rdata(meta_rdata)
   );
 
@@ -250,9 +259,11 @@ module mh_idft
       meta_rd_ptr_r <= '0;
       meta_count_r  <= '0;
       meta_fetch_r  <= 1'b0;
+      meta_write_r  <= 1'b0;
     end else begin
       meta_fetch_r <= meta_fetch;
-      if (meta_push) meta_wr_ptr_r <= meta_wr_ptr_r + 1'b1;
+      meta_write_r <= meta_push;
+      if (meta_write_r) meta_wr_ptr_r <= meta_wr_ptr_r + 1'b1;
       if (meta_fetch) meta_rd_ptr_r <= meta_rd_ptr_r + 1'b1;
       meta_count_r <= meta_count_r + (META_PTR_W + 1)'(meta_push) - (META_PTR_W + 1)'(meta_fetch);
     end
