@@ -219,7 +219,9 @@ The unit test prints the peak per M while a buffer writes and reads symbols of
 one size. The largest is 11 entries, in the output buffer at M = 40.
 
 The settings of each symbol wait in a 1,024-entry RAM from its last input
-element to its last output element. A kill advances an 11-bit epoch counter of
+element to its last output element. The RAM is written in the cycle after the
+last input element, so that its address pins do not wait for the input
+handshake. A kill advances an 11-bit epoch counter of
 the slot when the slot has live symbols queued, and a symbol whose stored epoch
 no longer matches is dropped at the output, so the queue is never searched.
 Each advance needs a live symbol queued after the previous one, and symbols
