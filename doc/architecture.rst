@@ -169,8 +169,8 @@ of stage 0. The seven buffers hold 7,777 bits of times and 6,272 bits of sizes
 in flip-flops, both below the 16 kbit above which a set of small arrays of one
 purpose goes onto macros. An assertion
 (``a_stamp_room``) fails if a time finds the queue full more than 1,200 cycles
-after the last symbol cut short, and the unit test reaches 100 entries in every
-buffer.
+after the last symbol cut short, and ``make unit T=idft`` reaches 100 entries in
+every buffer.
 
 Writes wait in a 13-entry queue per bank and enter the bank in a cycle in which
 no read uses it. A read that is held by a stall further down does not block its
