@@ -705,7 +705,9 @@ At release, a NEW or RETX job leaves the entry VALID with its ``NDI`` and
 ``TB_SIZE``, unless the job was killed, a write-back failed or the entry was
 marked for invalidation, in which case it is EMPTY with the job's ``NDI``. A
 DISABLED job leaves it EMPTY. The process is released only after all its
-write-back responses have returned.
+write-back responses have returned. While a NEW job owns an entry, the
+entry is EMPTY, so ``PROC_STATUS.VALID`` reads 0 from the acquire until the
+release.
 
 Host commands in ``PROC_CMD`` act on one entry:
 

@@ -42,7 +42,8 @@ def main(out_dir):
                                f"{int(y[k].imag)} {int(h[k].real)} {int(h[k].imag)} {nv}")
                 re = float(np.clip(xo[k].real, -32768, 32767))
                 im = float(np.clip(xo[k].imag, -32768, 32767))
-                rows_exp.append(f"{slot} {re:.4f} {im:.4f} {mu_sym if last else 0}")
+                exact = int(den[k] == 0)
+                rows_exp.append(f"{slot} {re:.4f} {im:.4f} {mu_sym if last else 0} {exact}")
     with open(os.path.join(out_dir, "eq_in.txt"), "w") as f:
         f.write(f"{len(rows_in)}\n" + "\n".join(rows_in) + "\n")
     with open(os.path.join(out_dir, "eq_exp.txt"), "w") as f:

@@ -26,6 +26,7 @@ module tb_eq;
   real exp_re[MAX_RE];
   real exp_im[MAX_RE];
   int exp_mu[MAX_RE];
+  int exp_exact[MAX_RE];
   int n_re;
   int sent;
   int got;
@@ -105,8 +106,9 @@ module tb_eq;
     fd = $fopen("eq_exp.txt", "r");
     if (fd == 0) $fatal(1, "TEST FAILED: eq_exp.txt missing");
     for (int i = 0; i < n_re; i++) begin
-      code = $fscanf(fd, "%d %f %f %d\n", exp_slot[i], exp_re[i], exp_im[i], exp_mu[i]);
-      if (code != 4) $fatal(1, "TEST FAILED: bad expected line %0d", i);
+      code = $fscanf(fd, "%d %f %f %d %d\n", exp_slot[i], exp_re[i], exp_im[i], exp_mu[i],
+                     exp_exact[i]);
+      if (code != 5) $fatal(1, "TEST FAILED: bad expected line %0d", i);
     end
     $fclose(fd);
   end
@@ -171,6 +173,8 @@ module tb_eq;
           if (err_im < 0) err_im = -err_im;
           bound = BOUND_ABS + BOUND_REL * ((exp_re[idx] < 0 ? -exp_re[idx] : exp_re[idx]) +
                                            (exp_im[idx] < 0 ? -exp_im[idx] : exp_im[idx]));
+          // an element with D = 0 must give exactly zero
+          if (exp_exact[idx] != 0) bound = 0.0;
           if (err_re > max_err) max_err = err_re;
           if (err_im > max_err) max_err = err_im;
           if (int'(eq.slot) != exp_slot[idx] || err_re > bound || err_im > bound ||
