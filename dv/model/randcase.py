@@ -447,6 +447,12 @@ class Planner:
                     continue
                 keep.append(job)
                 continue
+
+            # A job waiting for its deadline may still hold its slot at the abort, because its
+            # post waits behind earlier descriptors, and the abort then ends it first (ABORTED).
+            # The post cycle is not known here, so such a job is not planned.
+            if job.end == "late_waiting" and marker - 2 <= job.post <= marker:
+                continue
             if job.dep is not None and job.post <= marker:
                 continue
             keep.append(job)
