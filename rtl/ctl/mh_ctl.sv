@@ -235,6 +235,8 @@ module mh_ctl
   job_t                                       dsp_job_r;
   logic                                       fe_pending_r;
   logic                                       be_pending_r;
+  logic                                       dsp_taken;
+  logic                                       dsp_withdraw;
   logic         [         N-1:0]              cand;
   logic         [   N_READY-1:0]              ev_has;
   logic                                       ev_pick_valid;
@@ -448,14 +450,23 @@ module mh_ctl
     end
   end
 
-  // one kill per cycle; a slot is not killed while it is being handed to the front end, nor
-  // finished while the encoder may not yet show it busy
+  // one kill per cycle; a slot is not killed while its record is read for dispatch or in a
+  // cycle in which mh_chest or mh_rrec takes it, nor finished while the encoder may not yet
+  // show it busy
+  assign dsp_taken = (o_fe_job_valid && i_fe_job_ready) || (o_be_job_valid && i_be_job_ready);
+
   always_comb begin
-    lock = enc_guard;
+    lock = '0;
     if (dsp_state_r inside {D_READ, D_DATA, D_SEND}) lock[dsp_slot_r] = 1'b1;
+    if ((dsp_state_r == D_SEND) && !dsp_taken) lock[dsp_slot_r] = 1'b0;
+    lock = lock | enc_guard;
   end
   assign kill_pick_valid = |(pend_r & ~lock);
   assign kill_pick = first_one(pend_r & ~lock);
+
+  // A job killed while it is offered is withdrawn in the cycle its kill goes out. mh_rrec takes
+  // a job only when its current one is done, so the kill must not wait for the hand-over.
+  assign dsp_withdraw = (dsp_state_r == D_SEND) && kill_pick_valid && (kill_pick == dsp_slot_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -553,9 +564,10 @@ module mh_ctl
           dsp_state_r  <= D_SEND;
         end
         D_SEND: begin
-          if (i_fe_job_ready) fe_pending_r <= 1'b0;
-          if (i_be_job_ready) be_pending_r <= 1'b0;
-          if ((!fe_pending_r || i_fe_job_ready) && (!be_pending_r || i_be_job_ready)) begin
+          if (i_fe_job_ready || dsp_withdraw) fe_pending_r <= 1'b0;
+          if (i_be_job_ready || dsp_withdraw) be_pending_r <= 1'b0;
+          if (dsp_withdraw || ((!fe_pending_r || i_fe_job_ready)
+              && (!be_pending_r || i_be_job_ready))) begin
             dsp_state_r <= D_IDLE;
           end
         end
@@ -876,14 +888,19 @@ module mh_ctl
 `ifndef SYNTHESIS
   a_fe_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fe_job_valid && !i_fe_job_ready |=> o_fe_job_valid && $stable(
+      o_fe_job_valid && !i_fe_job_ready && !dsp_withdraw |=> o_fe_job_valid && $stable(
       o_fe_job
   ));
   a_be_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_be_job_valid && !i_be_job_ready |=> o_be_job_valid && $stable(
+      o_be_job_valid && !i_be_job_ready && !dsp_withdraw |=> o_be_job_valid && $stable(
       o_be_job
   ));
+  a_withdraw_with_kill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dsp_withdraw |=> o_kill_valid && (o_kill_slot == $past(
+      dsp_slot_r
+  )) && !o_fe_job_valid && !o_be_job_valid);
   a_kill_occupied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_kill_valid |-> occ_r[o_kill_slot] && killed_r[o_kill_slot]);

@@ -676,11 +676,14 @@ module mh_rrec
   a_parity_event_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       parity_wait_r |-> !rmw_parity_event && !drain_parity_event);
+  // mh_ctl withdraws an offer in the cycle that the job's kill arrives
   a_be_job_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_be_job_valid && !o_be_job_ready |=> i_be_job_valid && $stable(
+      i_be_job_valid && !o_be_job_ready |=> (i_be_job_valid && $stable(
       i_be_job
-  ));
+  )) || (i_kill_valid && (i_kill_slot == $past(
+      i_be_job.slot
+  ))));
   a_llr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_llr_valid && !o_llr_ready && !kill_now[i_llr.slot] |=> i_llr_valid && $stable(
