@@ -218,11 +218,11 @@ names the test or run that covers each case, or says that none does yet.
      - ``make unit T=crc`` (two jobs of that geometry, one with its last burst split at a page end), ``make top T=random_14 NAME=random_14``
    * - C13
      - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
-     - serious until explained
-     - Open: the cause is not found yet.
-     - ``make top T=random_48 NAME=random_48`` (fails)
+     - serious
+     - mh_ctl did not kill a job while it was offered to mh_chest and mh_rrec, and mh_rrec takes a job only after it has accumulated its current one, so the kill of the offered job waited 5,436 cycles for the hand-over. The ring halt came about 309,000 cycles before the abort and played no part. A job killed while it is offered is now withdrawn from the offer in the cycle its kill goes out, as an encode offer already was. The slot is locked only while its record is read and in a cycle in which a unit takes it, so a unit still sees a kill at least two cycles after taking the job.
+     - ``make top T=random_48`` (recovery 20 cycles), assertion ``a_withdraw_with_kill`` in every test
    * - C14
-     - Random traffic, seed 50: a job whose deadline passed completes ABORTED by a later carrier abort, 6,464 cycles after the deadline, where LATE was expected.
-     - serious until explained
-     - Open: the cause is not found yet.
-     - ``make top T=random_50 NAME=random_50`` (fails)
+     - Random traffic, seed 50: a job expected to end LATE by its deadline completes ABORTED by a carrier abort, 6,464 cycles after its post.
+     - minor
+     - Not a design fault. The job's deadline lay 20,000 cycles after its post, and the abort of its carrier came about 6,100 cycles after the post, so the job was in its slot with its deadline not yet passed and the abort ended it as ABORTED. The 6,464 cycles were counted from the post. The generator kept the LATE expectation of a job that waits for its deadline on the aborted carrier, because the post of a descriptor can wait behind earlier ones. It now plans no such job posted in the two subframes up to the abort, as for encode and busy jobs.
+     - ``make top T=random_50``
