@@ -216,6 +216,7 @@ module mh_ctl
   logic         [         N-1:0]              kill_set;
   kill_reason_e [         N-1:0]              kill_set_reason;
   logic         [         N-1:0]              lock;
+  logic         [         N-1:0]              kill_lock;
   logic                                       kill_pick_valid;
   logic         [    SLOT_W-1:0]              kill_pick;
   logic                                       kill_valid_r;
@@ -450,19 +451,19 @@ module mh_ctl
     end
   end
 
-  // one kill per cycle; a slot is not killed while its record is read for dispatch or in a
-  // cycle in which mh_chest or mh_rrec takes it, nor finished while the encoder may not yet
-  // show it busy
+  // one kill per cycle; a slot is not finished while it is being handed to the front end or
+  // while the encoder may not yet show it busy, and not killed while its record is read for
+  // dispatch or in a cycle in which mh_chest or mh_rrec takes it
   assign dsp_taken = (o_fe_job_valid && i_fe_job_ready) || (o_be_job_valid && i_be_job_ready);
 
   always_comb begin
-    lock = '0;
+    lock = enc_guard;
     if (dsp_state_r inside {D_READ, D_DATA, D_SEND}) lock[dsp_slot_r] = 1'b1;
-    if ((dsp_state_r == D_SEND) && !dsp_taken) lock[dsp_slot_r] = 1'b0;
-    lock = lock | enc_guard;
+    kill_lock = lock;
+    if ((dsp_state_r == D_SEND) && !dsp_taken) kill_lock[dsp_slot_r] = 1'b0;
   end
-  assign kill_pick_valid = |(pend_r & ~lock);
-  assign kill_pick = first_one(pend_r & ~lock);
+  assign kill_pick_valid = |(pend_r & ~kill_lock);
+  assign kill_pick = first_one(pend_r & ~kill_lock);
 
   // A job killed while it is offered is withdrawn in the cycle its kill goes out. mh_rrec takes
   // a job only when its current one is done, so the kill must not wait for the hand-over.
@@ -933,7 +934,7 @@ module mh_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enc_done_valid |-> i_enc_done.status inside {ST_OK, ST_INPUT_ERROR, ST_OUTPUT_ERROR});
   a_no_kill_in_dispatch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_pick_valid |-> !lock[kill_pick]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_pick_valid |-> !kill_lock[kill_pick]);
 
   // process held by each slot, from grants and accepted releases
   logic [N-1:0] sva_hold_r;
