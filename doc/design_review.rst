@@ -220,7 +220,7 @@ names the test or run that covers each case, or says that none does yet.
      - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
      - serious
      - mh_ctl did not kill a job while it was offered to mh_chest and mh_rrec, and mh_rrec takes a job only after it has accumulated its current one, so the kill of the offered job waited 5,436 cycles for the hand-over. The ring halt came about 309,000 cycles before the abort and played no part. A job killed while it is offered is now withdrawn from the offer in the cycle its kill goes out, as an encode offer already was. The slot is locked only while its record is read and in a cycle in which a unit takes it, so a unit still sees a kill at least two cycles after taking the job.
-     - ``make top T=random_48`` (recovery 20 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make formal`` (kill stage bound proved with the withdrawal)
+     - ``make top T=random_48`` (recovery 16 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make formal`` (kill stage bound proved with the withdrawal)
    * - C14
      - Random traffic, seed 50: a job expected to end LATE by its deadline completes ABORTED by a carrier abort, 6,464 cycles after its post.
      - minor
