@@ -288,11 +288,14 @@ module mh_chest
   end
 
 `ifndef SYNTHESIS
+  // mh_ctl withdraws an offer in the cycle that the job's kill arrives
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fe_job_valid && !o_fe_job_ready |=> i_fe_job_valid && $stable(
+      i_fe_job_valid && !o_fe_job_ready |=> (i_fe_job_valid && $stable(
       i_fe_job
-  ));
+  )) || (i_kill_valid && (i_kill_slot == $past(
+      i_fe_job.slot
+  ))));
   a_banks_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       est_busy_r && stream_busy_r |-> est_bank_r != stream_bank_r);

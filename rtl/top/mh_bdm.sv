@@ -890,10 +890,17 @@ module mh_bdm
 
   a_smp_hold :
   assert property (p_hold(smp_valid, smp_ready, smp, 1'b0));
+  // mh_ctl withdraws a job offer in the cycle that the job's kill goes out
+  property p_offer(valid, ready, data, slot);
+    @(posedge i_clk) disable iff (!i_rst_n) valid && !ready |=> (valid && $stable(
+        data
+    )) || (kill_valid && kill_slot == $past(
+        slot
+    ));
+  endproperty
+
   a_fe_job_hold :
-  assert property (p_hold(
-      fe_job_valid, fe_job_ready, fe_job, kill_valid && kill_slot == fe_job.slot
-  ));
+  assert property (p_offer(fe_job_valid, fe_job_ready, fe_job, fe_job.slot));
   a_re_hold :
   assert property (p_hold(re_valid, re_ready, re, kill_valid && kill_slot == re.slot));
   a_eq_hold :
@@ -903,9 +910,7 @@ module mh_bdm
   a_llr_hold :
   assert property (p_hold(llr_valid, llr_ready, llr, kill_valid && kill_slot == llr.slot));
   a_be_job_hold :
-  assert property (p_hold(
-      be_job_valid, be_job_ready, be_job, kill_valid && kill_slot == be_job.slot
-  ));
+  assert property (p_offer(be_job_valid, be_job_ready, be_job, be_job.slot));
   a_seg_hold :
   assert property (p_hold(seg_valid, seg_ready, {seg_tb_size, seg_modulation, seg_num_rb}, 1'b0));
   a_acq_hold :
@@ -913,9 +918,7 @@ module mh_bdm
   a_rel_hold :
   assert property (p_hold(rel_valid, rel_ready, rel, 1'b0));
   a_enc_job_hold :
-  assert property (p_hold(
-      enc_job_valid, enc_job_ready, enc_job, kill_valid && kill_slot == enc_job.slot
-  ));
+  assert property (p_offer(enc_job_valid, enc_job_ready, enc_job, enc_job.slot));
 
   // mh_harq asks for a rerun of the staged block after a fetch error, which restarts the drain
   a_stg_hold :
