@@ -1061,6 +1061,10 @@ Concurrent requests
   ring still go to the FFT.
 * ``ABORT`` kills every job of the carrier that is in a slot at the time of
   the write, each with ABORTED.
+  A job whose deadline passed less than one sweep of the slot table (about
+  65 cycles) before the write may complete LATE or ABORTED, because the
+  deadline sweep registers a passed deadline up to that late. A job whose
+  deadline passed earlier completes LATE.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
   fetch. A value more than the ring size ahead of ``DESC_CONS`` is not checked.
   ``CPL_CONS`` may be written at any time and frees entries at once.
