@@ -16,6 +16,11 @@ export SYNTH_BLACKBOXES = $(MH_BLACKBOXES)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# The unit test of mh_rrec reads the parity-error output of its drain, a net that flattening would
+# remove, so the drain keeps its own module in that unit's netlist.
+export SYNTH_KEEP_MODULES = $(MH_KEEP_MODULES_$(UNIT))
+MH_KEEP_MODULES_mh_rrec = mh_rrec_drain$$mh_rrec.u_drain
+
 # The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
 export SYNTH_SLANG_ARGS = --unroll-limit=100000
 

@@ -27,9 +27,11 @@ synth-timing: synth-libs
 	  SDC=$(MH_ROOT)/syn/constraints.sdc sta -no_init -no_splash -exit $(MH_ROOT)/syn/sta.tcl \
 	  > $(WORK)/sta.log 2>&1 || (tail -20 $(WORK)/sta.log; exit 1)
 	python3 $(FLOW_HOME)/scripts/mem_dump.py $(RESULTS)/mem.json > $(WORK)/memories.txt
-	awk '/ cells$$/ { print "cells", $$1; printf "area_um2 %.0f\n", $$2 } \
-	  / DFF/ { flops += $$1 } / fake/ { macros += $$1; macro_area += $$2 } \
-	  END { print "flops", flops + 0; print "macros", macros + 0; printf "macro_area_um2 %.0f\n", macro_area }' \
+	# With a kept module the report ends with the whole hierarchy, which is the section counted.
+	awk '/^=== / { cells = 0; area = 0; flops = 0; macros = 0; macro_area = 0 } \
+	  / cells$$/ { cells = $$1; area = $$2 } / DFF/ { flops += $$1 } / fake/ { macros += $$1; macro_area += $$2 } \
+	  END { print "cells", cells; printf "area_um2 %.0f\n", area; print "flops", flops; print "macros", macros; \
+	  printf "macro_area_um2 %.0f\n", macro_area }' \
 	  $(WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt >> $(WORK)/summary.txt
 	@cat $(WORK)/summary.txt
 

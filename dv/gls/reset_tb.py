@@ -6,7 +6,8 @@ Usage: reset_tb.py <netlist> <unit> <testbench out>
 Every register and macro starts at X. The inputs are held at zero (no request, no data) through
 RESET_CYCLES cycles of reset and SETTLE_CYCLES cycles after it. Then every output is read. A
 control output (handshakes, status, interrupts, counts, see CONTROL) that holds an X or Z bit fails
-the check. Data outputs with unknown bits are listed and do not fail it.
+the check. Data outputs with unknown bits are listed and do not fail it. An output that travels
+with a valid output of the same stem (o_err_slot beside o_err_valid) is data, whatever its name.
 """
 import re
 import sys
@@ -31,6 +32,13 @@ def ports(netlist, unit):
     if not found:
         sys.exit(f"reset_tb: no ports read from {unit}")
     return found
+
+
+def is_control(name, names):
+    stem = name.rsplit("_", 1)[0]
+    if f"{stem}_valid" in names and name != f"{stem}_valid":
+        return False
+    return bool(CONTROL.search(name))
 
 
 def main():
@@ -60,7 +68,7 @@ def main():
     for direction, name, _ in port_list:
         if direction != "output":
             continue
-        if CONTROL.search(name):
+        if is_control(name, names):
             lines += [f"    if ((^{name}) === 1'bx) begin",
                       f"      $display(\"ERROR control output {name} unknown: %b\", {name});",
                       "      unknown_control = unknown_control + 1;",
@@ -71,7 +79,7 @@ def main():
                       "      unknown_data = unknown_data + 1;",
                       "    end"]
     count = sum(1 for direction, name, _ in port_list
-                if direction == "output" and CONTROL.search(name))
+                if direction == "output" and is_control(name, names))
     lines += [f"    $display(\"{count} control outputs read, %0d unknown; "
               "%0d data outputs unknown\", unknown_control, unknown_data);",
               "    if (unknown_control == 0) $display(\"TEST PASSED\");",

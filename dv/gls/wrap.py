@@ -10,6 +10,7 @@ line:
 
   bits <name> <width>        a register of width bits
   onehot <name> <states>     a state register, reset to state 0, that synthesis recoded one-hot
+  port <name> <instance.port>  a net read from the output of a module that synthesis kept
 
 Synthesis numbers the one-hot bits in its own order, so such a register reads as 0 in its reset
 state and as 1 in every other state, which is all that a comparison with the reset state needs.
@@ -41,14 +42,26 @@ def flop_output(text, name, index):
     return matches[0].strip() + " "
 
 
+def port_lines(name, path, text):
+    """Net name taken from an output of an instance that synthesis kept as its own module."""
+    instance, _, port = path.rpartition(".")
+    starts = [m.end() for m in re.finditer(rf"^\s*\\?\S+\s+{re.escape(instance)}\s*\(", text, re.M)]
+    if len(starts) != 1 or f".{port}(" not in text[starts[0]:text.index(");", starts[0])]:
+        sys.exit(f"wrap: no single kept instance {instance} with port {port}")
+    return [f"  logic {name};", f"  assign {name} = gate.{instance}.{port};"]
+
+
 def probe_lines(spec, text):
     lines = []
     for number, raw in enumerate(spec.splitlines(), 1):
         fields = raw.split()
         if not fields or fields[0].startswith("#"):
             continue
-        if len(fields) != 3 or fields[0] not in ("bits", "onehot"):
+        if len(fields) != 3 or fields[0] not in ("bits", "onehot", "port"):
             sys.exit(f"wrap: probe line {number} not understood: {raw}")
+        if fields[0] == "port":
+            lines += port_lines(fields[1], fields[2], text)
+            continue
         kind, name, count = fields[0], fields[1], int(fields[2])
         scope, _, leaf = name.rpartition(".")
         nets = [flop_output(text, name, i) for i in range(count)]
