@@ -7,7 +7,7 @@ unit_netlist = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 GLUE_YOSYS := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
 GLUE_NETLIST := $(WHOLE)/glue.v
 
-.PHONY: synth-whole synth-glue gls
+.PHONY: synth-whole synth-glue gls gls-top gls-top-run
 
 # A unit netlist is made by the unit synthesis when it is missing. One synthesis runs at a time.
 $(abspath $(BUILD))/syn/%/results/asap7/%/base/1_2_yosys.v:
@@ -23,13 +23,19 @@ synth-glue:
 	perl -0pe 's/^(\s*mh_\w+) #\(\n.*?\n\s*\) (\\?\S+\s+\()/$$1 $$2/gms' $(GLUE_YOSYS) > $(GLUE_NETLIST)
 	@! grep -q '#(' $(GLUE_NETLIST)
 
+# Units left out of WHOLE_UNITS stay black boxes, whose paths OpenSTA does not time. The summary
+# names them, so such a run never stands for the whole design.
+WHOLE_UNITS ?= $(MH_UNITS)
+WHOLE_BLACKBOXES := $(filter-out $(WHOLE_UNITS),$(MH_UNITS))
+
 # unit netlists linked under the glue of mh_bdm and timed at the slow corner
-synth-whole: $(foreach unit,$(MH_UNITS),$(call unit_netlist,$(unit)))
+synth-whole: $(foreach unit,$(WHOLE_UNITS),$(call unit_netlist,$(unit)))
 	@if [ ! -f $(GLUE_NETLIST) ]; then $(MAKE) synth-glue; fi
 	$(MAKE) --no-print-directory -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue synth-libs > /dev/null
 	rm -f $(WHOLE)/summary.txt
 	cd $(WHOLE) && LIBS_FILE=glue/wc_libs.txt SDC=$(CURDIR)/syn/constraints.sdc \
-	  NETLISTS="$(GLUE_NETLIST) $(foreach unit,$(MH_UNITS),$(call unit_netlist,$(unit)))" \
+	  NETLISTS="$(GLUE_NETLIST) $(foreach unit,$(WHOLE_UNITS),$(call unit_netlist,$(unit)))" \
+	  BLACKBOXES="$(WHOLE_BLACKBOXES)" \
 	  /usr/bin/time -f "sta_seconds %e\nsta_peak_kb %M" -o time.txt \
 	  sta -no_init -no_splash -exit $(CURDIR)/syn/sta_whole.tcl > sta.log 2>&1 \
 	  || (tail -20 sta.log; exit 1)
@@ -71,3 +77,33 @@ gls: $(GLS_NETLIST)
 	  || (tail -30 $(GLS_DIR)/reset_build.log; exit 1)
 	vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log; grep -v "^data output" $(GLS_DIR)/reset.log
 	@grep -q "TEST PASSED" $(GLS_DIR)/reset.log
+
+# One top-level test (T, default qpsk_small) with the netlist of one unit in place of its RTL and
+# the rest of mh_bdm in RTL. A case with a reference run is not taken.
+GLS_TOP_NAME := $(patsubst mh_%,%,$(GLS_UNIT))
+GLS_TOP_T := $(or $(T),qpsk_small)
+GLS_TOP_DIR := $(abspath $(BUILD))/gls/top_$(GLS_TOP_NAME)
+GLS_TOP_RTL = $(filter-out $(shell grep -v '_pkg\.sv$$' rtl/$(GLS_TOP_NAME)/$(GLS_TOP_NAME).f), \
+  $(shell sed -n 's/^-f //p' rtl/mh.f | xargs cat))
+
+gls-top: $(GLS_NETLIST)
+	@mkdir -p $(GLS_TOP_DIR)
+	$(PYTHON) syn/ram/check/macros.py $(GLS_TOP_DIR)/macros.sv
+	$(PYTHON) dv/gls/wrap.py $(GLS_NETLIST) $(GLS_UNIT) $(or $(wildcard dv/gls/$(GLS_TOP_NAME).probes),-) \
+	  $(GLS_TOP_DIR)/gate.v $(GLS_TOP_DIR)/wrapper.sv
+	$(VERILATOR) $(GLS_VFLAGS) $(GLS_TOP_RTL) $(GLS_TOP_DIR)/macros.sv $(GLS_TOP_DIR)/gate.v \
+	  $(GLS_TOP_DIR)/wrapper.sv $(ASAP7_MODELS_VERILATOR) $(TOP_SOURCES) $(abspath $(TOP_DPI)) \
+	  -CFLAGS -I$(abspath sw) --top-module tb_mh_bdm -Mdir $(GLS_TOP_DIR)/obj \
+	  > $(GLS_TOP_DIR)/build.log 2>&1 || (tail -30 $(GLS_TOP_DIR)/build.log; exit 1)
+	$(MAKE) --no-print-directory gls-top-run T=$(GLS_TOP_T)
+
+gls-top-run:
+	@test -n "$(TOP_LINE)" || (echo "test $(T) is not in dv/top/tests.txt"; exit 1)
+	@test -z "$(TOP_VARIANT)" || (echo "test $(T) needs another build"; exit 1)
+	@rm -rf $(GLS_TOP_DIR)/$(T) && mkdir -p $(GLS_TOP_DIR)/$(T)
+	$(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(GLS_TOP_DIR)/$(T)/case
+	@test ! -d $(GLS_TOP_DIR)/$(T)/case/ref || (echo "test $(T) needs a reference run"; exit 1)
+	cd $(GLS_TOP_DIR)/$(T) && $(GLS_TOP_DIR)/obj/Vtb_mh_bdm $(TOP_RUN_ARGS) +case=$(GLS_TOP_DIR)/$(T)/case \
+	  $(TOP_SIM_ARGS) > sim.log 2>&1; echo $$? > exit_code; tail -8 sim.log
+	@test "$$(cat $(GLS_TOP_DIR)/$(T)/exit_code)" = 0 && grep -q "^TEST PASSED" $(GLS_TOP_DIR)/$(T)/sim.log && \
+	  ! grep -q -e "TEST FAILED" -e "%Error" $(GLS_TOP_DIR)/$(T)/sim.log

@@ -113,6 +113,9 @@ puts $out "corner WC (SS, 0.63 V, 100 C), macros at their single characterizatio
 puts $out "cells $cells"
 puts $out "flops $flops"
 puts $out "area_um2 [format %.0f $area]"
+foreach unit $::env(BLACKBOXES) {
+  puts $out "black_box $unit (no netlist linked, its paths are not timed)"
+}
 dict for {kind count} $kinds {
   puts $out "macro $kind $count"
 }
