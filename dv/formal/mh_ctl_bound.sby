@@ -2,7 +2,9 @@
 sweep
 pick
 finish
+release
 bmc
+release_bmc
 
 [options]
 sweep: mode prove
@@ -11,20 +13,27 @@ pick: mode prove
 pick: depth 12
 finish: mode prove
 finish: depth 6
+release: mode prove
 bmc: mode bmc
 bmc: depth 40
+release_bmc: mode bmc
+release_bmc: depth 40
 
 [engines]
 sweep: smtbmc yices
 pick: smtbmc yices
 finish: smtbmc yices
+release: abc pdr
 bmc: abc bmc3
+release_bmc: abc bmc3
 
 [script]
 sweep: read_slang -D FORMAL -D SYNTHESIS -D STAGE_SWEEP mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 pick: read_slang -D FORMAL -D SYNTHESIS -D STAGE_PICK mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 finish: read_slang -D FORMAL -D SYNTHESIS -D STAGE_FINISH mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
+release: read_slang -D FORMAL -D SYNTHESIS -D STAGE_RELEASE mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 bmc: read_slang -D FORMAL -D SYNTHESIS -D STAGE_PICK mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
+release_bmc: read_slang -D FORMAL -D SYNTHESIS -D STAGE_RELEASE mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 prep -top mh_ctl_bound_formal
 
 [files]
@@ -39,4 +48,5 @@ mh_pkg.sv ../../build/formal/mh_pkg_lock.sv
 ../../rtl/ctl/mh_ctl_cpl.sv
 ../../rtl/ctl/mh_ctl_enc.sv
 ../../rtl/ctl/mh_ctl.sv
+mh_ctl_dut.svh
 mh_ctl_bound_formal.sv

@@ -10,6 +10,7 @@ module mh_ctl_bound_formal
     parameter int SWEEP_BOUND = 3,
     parameter int PICK_BOUND = 6,
     parameter int FINISH_BOUND = 7,
+    parameter int RELEASE_BOUND = 3 + (N_JOB_SLOTS - 1) * 8,
     localparam int N = N_JOB_SLOTS,
     localparam int AGE_W = 8
 ) (
@@ -47,6 +48,7 @@ module mh_ctl_bound_formal
     input logic                i_rel_ready,
     input logic                i_flags_valid,
     input harq_flags_t         i_flags,
+    input logic [N-1:0]        i_combined,
     input logic                i_sf_bad_valid,
     input logic [   CAR_W-1:0] i_sf_bad_carrier,
     input logic [    SF_W-1:0] i_sf_bad_subframe,
@@ -73,161 +75,19 @@ module mh_ctl_bound_formal
     input logic [N-1:0]        i_busy
 );
 
-  // four-entry rings
-  localparam logic [RING_SIZE_W-1:0] RING_N = RING_SIZE_W'(2);
+  logic harq_init_done;
+  logic acq_ready;
+  logic acq_rsp_valid;
+  harq_acq_rsp_t acq_rsp;
+  logic rel_ready;
 
-  // the HARQ window only decides legality, which the segmentation and acquire answers leave
-  // free, so it is fixed to keep its multiplier out of the solver
-  localparam logic [HARQ_STRIDE_W-1:0] HARQ_STRIDE = HARQ_STRIDE_W'(32'h0008_0000);
-  localparam logic [HARQ_SIZE_W-1:0] HARQ_SIZE = HARQ_SIZE_W'(32'h0040_0000);
+  assign harq_init_done = i_harq_init_done;
+  assign acq_ready = i_acq_ready;
+  assign acq_rsp_valid = i_acq_rsp_valid;
+  assign acq_rsp = i_acq_rsp;
+  assign rel_ready = i_rel_ready;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // outputs that carry no part of the bound
-  logic [RING_IDX_W-1:0] o_desc_cons;
-  logic [RING_IDX_W-1:0] o_cpl_prod;
-  logic o_init_done;
-  logic o_cpl_halted;
-  logic o_idle;
-  logic [N_IRQ-1:0] o_irq_cause;
-  logic o_stat_job;
-  logic o_stat_crc_fail;
-  logic o_stat_killed;
-  logic [SLOT_W:0] o_slots_used;
-  logic [2:0] o_cpl_queued;
-  logic o_ar_valid;
-  logic [AXI_ADDR_W-1:0] o_ar_addr;
-  logic [7:0] o_ar_len;
-  logic [REQ_ID_W-1:0] o_ar_id;
-  logic o_aw_valid;
-  logic [AXI_ADDR_W-1:0] o_aw_addr;
-  logic [7:0] o_aw_len;
-  logic [REQ_ID_W-1:0] o_aw_id;
-  logic o_w_valid;
-  logic [AXI_DATA_W-1:0] o_w_data;
-  logic [AXI_STRB_W-1:0] o_w_strb;
-  logic o_w_last;
-  logic o_seg_valid;
-  logic [TB_W-1:0] o_seg_tb_size;
-  mod_e o_seg_modulation;
-  logic [RB_W-1:0] o_seg_num_rb;
-  logic o_acq_valid;
-  harq_acq_t o_acq;
-  logic o_rel_valid;
-  harq_rel_t o_rel;
-  logic o_fe_job_valid;
-  fe_job_t o_fe_job;
-  logic o_be_job_valid;
-  be_job_t o_be_job;
-  logic o_enc_job_valid;
-  enc_job_t o_enc_job;
-  logic o_kill_valid;
-  logic [SLOT_W-1:0] o_kill_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mh_ctl dut (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_enable(i_enable),
-      .i_resume(i_resume),
-      .i_time(i_time),
-      .i_desc_base(i_desc_base),
-      .i_desc_size(RING_N),
-      .i_desc_prod(i_desc_prod),
-      .o_desc_cons(o_desc_cons),
-      .i_cpl_base(i_cpl_base),
-      .i_cpl_size(RING_N),
-      .i_cpl_cons(i_cpl_cons),
-      .o_cpl_prod(o_cpl_prod),
-      .o_init_done(o_init_done),
-      .o_cpl_halted(o_cpl_halted),
-      .o_idle(o_idle),
-      .i_car_enable(i_car_enable),
-      .i_car_abort(i_car_abort),
-      .i_harq_stride(HARQ_STRIDE),
-      .i_harq_size(HARQ_SIZE),
-      .i_seed('0),
-      .o_irq_cause(o_irq_cause),
-      .o_stat_job(o_stat_job),
-      .o_stat_crc_fail(o_stat_crc_fail),
-      .o_stat_killed(o_stat_killed),
-      .o_slots_used(o_slots_used),
-      .o_cpl_queued(o_cpl_queued),
-      .i_harq_init_done(i_harq_init_done),
-      .i_rrec_init_done(i_rrec_init_done),
-      .o_ar_valid(o_ar_valid),
-      .i_ar_ready(i_ar_ready),
-      .o_ar_addr(o_ar_addr),
-      .o_ar_len(o_ar_len),
-      .o_ar_id(o_ar_id),
-      .i_r_valid(i_r_valid),
-      .i_r_data(i_r_data),
-      .i_r_resp(i_r_resp),
-      .i_r_last(1'b1),
-      .i_r_id('0),
-      .o_aw_valid(o_aw_valid),
-      .i_aw_ready(i_aw_ready),
-      .o_aw_addr(o_aw_addr),
-      .o_aw_len(o_aw_len),
-      .o_aw_id(o_aw_id),
-      .o_w_valid(o_w_valid),
-      .i_w_ready(i_w_ready),
-      .o_w_data(o_w_data),
-      .o_w_strb(o_w_strb),
-      .o_w_last(o_w_last),
-      .i_b_valid(i_b_valid),
-      .i_b_resp(i_b_resp),
-      .i_b_id('0),
-      .o_seg_valid(o_seg_valid),
-      .i_seg_ready(i_seg_ready),
-      .o_seg_tb_size(o_seg_tb_size),
-      .o_seg_modulation(o_seg_modulation),
-      .o_seg_num_rb(o_seg_num_rb),
-      .i_seg_rsp_valid(i_seg_rsp_valid),
-      .i_seg_legal(i_seg_legal),
-      .i_seg(i_seg),
-      .o_acq_valid(o_acq_valid),
-      .i_acq_ready(i_acq_ready),
-      .o_acq(o_acq),
-      .i_acq_rsp_valid(i_acq_rsp_valid),
-      .i_acq_rsp(i_acq_rsp),
-      .o_rel_valid(o_rel_valid),
-      .i_rel_ready(i_rel_ready),
-      .o_rel(o_rel),
-      .i_flags_valid(i_flags_valid),
-      .i_flags(i_flags),
-      .i_sf_bad_valid(i_sf_bad_valid),
-      .i_sf_bad_carrier(i_sf_bad_carrier),
-      .i_sf_bad_subframe(i_sf_bad_subframe),
-      .i_sf_valid(i_sf_valid),
-      .i_sf(i_sf),
-      .i_newest_sf(i_newest_sf),
-      .i_newest_sf_valid(i_newest_sf_valid),
-      .o_fe_job_valid(o_fe_job_valid),
-      .i_fe_job_ready(i_fe_job_ready),
-      .o_fe_job(o_fe_job),
-      .i_est_valid(i_est_valid),
-      .i_est(i_est),
-      .i_late_valid(i_late_valid),
-      .i_late_slot(i_late_slot),
-      .o_be_job_valid(o_be_job_valid),
-      .i_be_job_ready(i_be_job_ready),
-      .o_be_job(o_be_job),
-      .i_parity_err_valid(i_parity_err_valid),
-      .i_parity_err_slot(i_parity_err_slot),
-      .i_err_valid(i_err_valid),
-      .i_err_slot(i_err_slot),
-      .i_err_reason(i_err_reason),
-      .i_res_valid(i_res_valid),
-      .i_res(i_res),
-      .o_enc_job_valid(o_enc_job_valid),
-      .i_enc_job_ready(i_enc_job_ready),
-      .o_enc_job(o_enc_job),
-      .i_enc_done_valid(i_enc_done_valid),
-      .i_enc_done(i_enc_done),
-      .o_kill_valid(o_kill_valid),
-      .o_kill_slot(o_kill_slot),
-      .i_busy(i_busy)
-  );
+`include "mh_ctl_dut.svh"
 
   // environment state: outstanding requests and how long each side has waited
   logic [2:0] reads_r;
@@ -317,20 +177,23 @@ module mh_ctl_bound_formal
   end
 
   // stages of an ended job, each timed on its own: late without a kill request, kill requested,
-  // in the completion builder
-  logic [N-1:0][2:0] stage;
-  logic [N-1:0][2:0][AGE_W-1:0] stage_age_r;
+  // in the completion builder, ended and not yet taken by the builder
+  logic [N-1:0][3:0] stage;
+  logic [N-1:0][3:0][AGE_W-1:0] stage_age_r;
 
   always_comb begin
     for (int s = 0; s < N; s++) begin
       stage[s][0] = dut.occ_r[s] && late[s] && !dut.pend_r[s] && !dut.killed_r[s] && !dut.res_r[s];
       stage[s][1] = dut.occ_r[s] && dut.pend_r[s];
       stage[s][2] = dut.occ_r[s] && dut.cmpl_r[s];
+      stage[s][3] = dut.occ_r[s] && (dut.killed_r[s] || dut.res_r[s]) && !dut.pend_r[s]
+          && !dut.cmpl_r[s];
     end
   end
 
   // waits on the units, the process table and the completion writer
   logic [N-1:0] hand_wait;
+  logic [N-1:0] busy_wait;
   logic build_wait;
 
   always_comb begin
@@ -338,6 +201,7 @@ module mh_ctl_bound_formal
       hand_wait[s] = (dut.dsp_slot_r == SLOT_W'(s))
           && ((o_fe_job_valid && !i_fe_job_ready) || (o_be_job_valid && !i_be_job_ready));
     end
+    busy_wait = i_busy | dut.busy_r;
     build_wait = (o_rel_valid && !i_rel_ready) || (dut.cq_in_valid && !dut.cq_in_ready);
   end
 
@@ -354,6 +218,8 @@ module mh_ctl_bound_formal
         else if (!hand_wait[s]) stage_age_r[s][1] <= wait_next(stage_age_r[s][1], 1'b1);
         if (!stage[s][2]) stage_age_r[s][2] <= '0;
         else if (!build_wait) stage_age_r[s][2] <= wait_next(stage_age_r[s][2], 1'b1);
+        if (!stage[s][3]) stage_age_r[s][3] <= '0;
+        else if (!build_wait && !busy_wait[s]) stage_age_r[s][3] <= wait_next(stage_age_r[s][3], 1'b1);
       end
     end
   end
@@ -361,15 +227,18 @@ module mh_ctl_bound_formal
   logic p_sweep_bound;
   logic p_pick_bound;
   logic p_finish_bound;
+  logic p_release_bound;
 
   always_comb begin
     p_sweep_bound = 1'b1;
     p_pick_bound = 1'b1;
     p_finish_bound = 1'b1;
+    p_release_bound = 1'b1;
     for (int s = 0; s < N; s++) begin
       if (32'(stage_age_r[s][0]) > SWEEP_BOUND) p_sweep_bound = 1'b0;
       if (32'(stage_age_r[s][1]) > PICK_BOUND) p_pick_bound = 1'b0;
       if (32'(stage_age_r[s][2]) > FINISH_BOUND) p_finish_bound = 1'b0;
+      if (32'(stage_age_r[s][3]) > RELEASE_BOUND) p_release_bound = 1'b0;
     end
   end
 
@@ -388,6 +257,7 @@ module mh_ctl_bound_formal
   logic h_admit;
   logic h_finish_rank;
   logic h_sweep;
+  logic h_answered;
 
   always_comb begin
     h_slots = ((dut.pend_r | dut.cmpl_r) & ~dut.occ_r) == '0 && (dut.pend_r & dut.killed_r) == '0
@@ -405,7 +275,8 @@ module mh_ctl_bound_formal
     end
     h_dispatch = !(dut.dsp_state_r inside {D_READ, D_DATA, D_SEND})
         || (dut.occ_r[dut.dsp_slot_r] && dut.disp_r[dut.dsp_slot_r] && !dut.enc_r[dut.dsp_slot_r]
-            && !dut.killed_r[dut.dsp_slot_r] && !dut.cmpl_r[dut.dsp_slot_r]);
+            && !dut.killed_r[dut.dsp_slot_r] && !dut.cmpl_r[dut.dsp_slot_r]
+            && !dut.res_r[dut.dsp_slot_r]);
     if ((dut.dsp_state_r != D_SEND) && (dut.fe_pending_r || dut.be_pending_r)) h_dispatch = 1'b0;
     h_guard = (dut.enc_guard & ~(dut.occ_r & dut.enc_r & ~dut.enc_wait_r)) == '0
         && (dut.enc_wait_r & dut.occ_r & ~dut.enc_r) == '0
@@ -432,6 +303,14 @@ module mh_ctl_bound_formal
       end
       default: h_finish_rank = 1'b1;
     endcase
+    // a job with a result, or killed before this cycle, has been answered
+    h_answered = 1'b1;
+    for (int s = 0; s < N; s++) begin
+      if (dut.occ_r[s] && (dut.res_r[s] || (dut.killed_r[s] && !(o_kill_valid && (o_kill_slot == SLOT_W'(s)))))
+          && !answered_r[s])
+        h_answered = 1'b0;
+    end
+
     h_admit = !(dut.u_admit.state_r inside {4'd6, 4'd7, 4'd8}) || !dut.occ_r[dut.u_admit.slot_r];
     h_builder = (dut.u_finish.state_r == B_IDLE) ? (dut.cmpl_r == '0)
         : (dut.cmpl_r == (N'(1) << dut.u_finish.slot_r));
@@ -475,8 +354,10 @@ module mh_ctl_bound_formal
     if (32'(rel_wait_r) >= REL_BOUND) assume (i_rel_ready);
 
     // results only for dispatched decode jobs, encoder ends only for jobs it took
+    // and only once both front-end units took the job
     if (i_res_valid) begin
       assume (dut.occ_r[i_res.slot] && dut.disp_r[i_res.slot] && !dut.enc_r[i_res.slot]);
+      assume (!((dut.dsp_state_r inside {D_READ, D_DATA, D_SEND}) && (dut.dsp_slot_r == i_res.slot)));
     end
     if (i_enc_done_valid) begin
       assume (dut.occ_r[i_enc_done.slot] && dut.enc_r[i_enc_done.slot]
@@ -508,6 +389,10 @@ module mh_ctl_bound_formal
 `ifdef STAGE_FINISH
       assert (h_finish_rank);
       assert (p_finish_bound);
+`endif
+`ifdef STAGE_RELEASE
+      assert (h_answered);
+      assert (p_release_bound);
 `endif
     end
   end

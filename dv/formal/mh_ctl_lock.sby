@@ -33,4 +33,5 @@ mh_ram_sp.sv
 ../../rtl/ctl/mh_ctl_enc.sv
 ../../rtl/ctl/mh_ctl.sv
 ../../rtl/harq/mh_harq_table.sv
+mh_ctl_dut.svh
 mh_ctl_lock_formal.sv

@@ -969,11 +969,11 @@ module mh_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bld_free |-> !sva_hold_r[bld_free_slot]);
 
   // cycles of each stage of an ended job that mh_ctl spends itself: late without a kill request,
-  // kill requested, in the completion builder; waits on the units, the process table and a full
-  // completion queue are not counted
+  // kill requested, in the completion builder, ended and not yet taken by the builder; waits on
+  // the units, the process table and a full completion queue are not counted
   logic [N-1:0][TIME_W-1:0] sva_deadline_r;
-  logic [N-1:0][2:0] sva_stage;
-  logic [N-1:0][2:0][7:0] sva_stage_age_r;
+  logic [N-1:0][3:0] sva_stage;
+  logic [N-1:0][3:0][9:0] sva_stage_age_r;
   logic sva_build_wait;
 
   always_comb begin
@@ -984,6 +984,7 @@ module mh_ctl
           && !res_r[s];
       sva_stage[s][1] = occ_r[s] && pend_r[s];
       sva_stage[s][2] = occ_r[s] && cmpl_r[s];
+      sva_stage[s][3] = occ_r[s] && (killed_r[s] || res_r[s]) && !pend_r[s] && !cmpl_r[s];
     end
     sva_build_wait = (o_rel_valid && !i_rel_ready) || (cq_in_valid && !cq_in_ready);
   end
@@ -1005,6 +1006,9 @@ module mh_ctl
         if (!sva_stage[s][2]) sva_stage_age_r[s][2] <= '0;
         else if (!sva_build_wait && (sva_stage_age_r[s][2] != '1))
           sva_stage_age_r[s][2] <= sva_stage_age_r[s][2] + 1'b1;
+        if (!sva_stage[s][3]) sva_stage_age_r[s][3] <= '0;
+        else if (!sva_build_wait && !i_busy[s] && !busy_r[s] && (sva_stage_age_r[s][3] != '1))
+          sva_stage_age_r[s][3] <= sva_stage_age_r[s][3] + 1'b1;
       end
     end
   end
@@ -1015,7 +1019,10 @@ module mh_ctl
     a_kill_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][1]) <= N + 4);
     a_build_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_stage_age_r[s][2] <= 8'd7);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_stage_age_r[s][2] <= 10'd7);
+    a_release_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(sva_stage_age_r[s][3]) <= 3 + (N - 1) * 8);
   end
 
   if (!ENABLE_ENC) begin : g_no_encoder
