@@ -557,8 +557,8 @@ stale subframe, a parity error, or an error or late report at the ports), or
 ``mh_crc`` or ``mh_enc`` reports its result. From then on the job passes
 through the stages below, in this order, and each stage ends within the cycles
 given. The table counts only the cycles that ``mh_ctl`` spends itself. The
-cycles in which it waits on another unit, on the process table or on a full
-completion queue are listed beside each stage and added to it.
+cycles in which it waits on another unit, on the process table, on the bus or
+on the host are listed beside each stage and added to it.
 
 .. list-table::
    :header-rows: 1
@@ -582,52 +582,118 @@ completion queue are listed beside each stage and added to it.
      - kill sent, or result reported
      - taken by the completion builder
      - 3 + (N - 1) x 8
-     - the job's busy bit, at most K; per job served ahead of it, one release wait of at most R
+     - the job's busy bit, at most K; one release wait of at most R per job
+       taken ahead of it; a full completion queue
    * - completion builder
      - taken
      - completion queued
      - 7
-     - one release wait of at most R
+     - one release wait of at most R; a full completion queue
    * - completion writer
      - queued
-     - written
-     - 64
-     - none, with the bus and the host as below
+     - written (``CPL_PROD`` passes it)
+     - (j + 1 + e) x 8
+     - bus waits; a ring held full by the host; a halted ring
 
 N is the number of job slots. H, K and R are the bounds that the other units
 must keep. H is the number of cycles that ``mh_chest`` and ``mh_rrec`` may
 hold off a job that ``mh_ctl`` offers. K is the number of cycles after the kill
 or the result in which a unit may still show the job's slot busy. R is the
-number of cycles the process table may hold off a release. In the unit release
-and builder stages every cycle in which the completion queue is full is
-waited, and the queue is full only while the completion writer holds four
-completions.
+number of cycles the process table may hold off a release. The completion
+queue is full only while the completion writer holds four completions.
 
-The deadline sweep, kill and completion builder figures are proved for N = 2
-(Formal proofs, section Results). The unit release figure is worked out from
-the builder figure, and the writer figure from the proof that the completion
-writer publishes at least once in every 8 cycles. The kill path and the
-completion builder serve the lowest-numbered slot first, and the kill and unit
-release figures count each other slot once. That holds for 2 slots and is not
-shown for 64, where a job admitted later into a lower slot can go ahead.
+In the writer stage, j is the number of completions queued or held ahead of
+the completion (at most 7, four in the queue and four in the writer), and e is
+the number of write responses other than OKAY that arrive while it waits. The
+writer publishes an entry or receives an error response within 8 own cycles of
+the last one while it holds or is offered a completion, so the completion is
+written after at most j + 1 publishes and e error responses. A write answered
+with an error is repeated. A bus wait is a cycle in which the completion
+address or data beat is offered and not taken, or a write waits for its
+response. With A, W and B the bus bounds on these three waits per write, the
+writer stage adds at most (j + 4 + e) x (A + W + B) bus-wait cycles, because
+at most three completions behind it can have writes under way at the same
+time. A ring held full by the host is the one wait without a bound. The writer
+counts its bound only in cycles in which the ring has room for the oldest held
+completion and the ring is not halted, and a halted ring waits for ``RESUME``.
 
-A completion is therefore queued within
-(N + 1) + (N + 4 + H) + (3 + K + (N - 1)(8 + R)) + (7 + R) cycles of the end
-of its job, plus the cycles in which the completion queue is full. The writer
-holds up to four completions behind the four in the queue. With the bus taking
-each address and data beat at once, answering OKAY in the next cycle and the
-host consuming each entry as soon as it is published, ``CPL_PROD`` advances at
-least once in every 8 cycles, so a queued completion is written within 64
-cycles. For 64 slots with no waits this gives 647 cycles to the queue and 711
-to the written completion. A write answered with an error is repeated, which
-adds one write per error response. A full completion ring held by the host is the one wait without
-a bound: the writer counts the bound only in cycles in which the ring has
-room, and a halted ring waits for ``RESUME``.
+A completion is therefore written within
 
-The bound is an obligation on the units around ``mh_ctl``. None of H, K or R
-is given its own figure by a unit test. The recovery figures of the top-level
-error cases (``make top``) show the whole chain, from each injected event to
-the completion, within the 4,000 cycles that the specification allows.
+  (N + 1) + (N + 4) + (3 + (N - 1) x 8) + 7 + 64 = 10 N + 71
+
+own cycles of the end of its job when no write is answered with an error, plus
+H + K + N x R, the cycles with a full completion queue, the bus waits and the
+cycles in which the host holds the ring full. For N = 2 this gives 91 cycles.
+For N = 64 it gives 711 cycles (647 to the queue), subject to the order of
+service below.
+
+Order of service at 64 slots
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The kill path and the completion builder serve the lowest-numbered slot first,
+and admission fills the lowest free slot. The N + 4 and 3 + (N - 1) x 8
+figures count every other job once. With two slots that holds, because a slot
+freed by the builder is not refilled before the builder is idle again, and the
+proofs show it. With more slots, a job can be passed a second time by a job
+admitted after it into a lower slot. ``mh_ctl_admit`` admits at most one job
+in every 7 cycles (states ADMIT, IDLE, CHECK, SEG, SEG_WAIT, GEOM and
+GEOM_CHECK), which bounds the extra jobs as follows.
+
+Kill stage. The kill path sends one kill in every cycle in which a request is
+waiting and not held by a hand-over, so a request waits N + 4 own cycles plus
+one cycle for each job admitted into a lower slot during its wait. A wait of T
+cycles contains at most ceil((T + H) / 7) admissions, so T <= N + 4 +
+ceil((T + H) / 7). For N = 64 and H = 0 this gives T <= 80 cycles, 12 more
+than N + 4.
+
+Unit-release stage. The builder needs at least 5 cycles per job (IDLE, READ,
+DATA, REL and CPL) and at most 8 own cycles plus waits. Once its service time
+reaches 7 cycles, which release waits, the record port shared with dispatch and
+the encoder hand-over, and alternating rejections allow, admission keeps pace
+with it. With three or more slots a job can then be passed again and again by
+jobs that end at once in lower slots (encode jobs of an aborted carrier, decode
+jobs of a stale subframe) for as long as the host posts them. No bound of this
+stage follows from ``mh_ctl`` alone in that case. When no job is admitted into
+a lower slot during the wait, 3 + (N - 1) x 8 holds, 507 own cycles for N =
+64. A builder that starts its search after the slot it served last would pass
+each other slot at most once and give the 507 cycles without that condition.
+
+Evidence
+^^^^^^^^
+
+The deadline sweep, kill, unit-release and builder figures and the writer's
+8-cycle step are proved for N = 2 with a four-entry completion ring (Formal
+proofs, section Results). The per-stage figures and the total are the sum of
+the proved stages. No proof counts the whole path of one job. The bounds that
+the proofs assume of the other units are shown as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bound
+     - assumed in the proofs
+     - shown by
+   * - H, hand-over to ``mh_chest`` and ``mh_rrec``
+     - 1 cycle
+     - no unit test gives it a figure. ``mh_rrec`` holds off a job while it
+       keeps one waiting, ``mh_chest`` while its estimator is busy or its
+       banks are full.
+   * - K, busy bit after the kill or result
+     - 1 cycle
+     - ``make unit T=crc`` requires the slot of a killed job to clear within
+       200 cycles of its last write response. The other units have no figure.
+   * - R, process table release
+     - 1 cycle
+     - no test or proof. ``mh_harq_table`` holds off a release only while its
+       second pipeline stage holds an access or a mark arrives.
+   * - A, W and B, bus
+     - 2 cycles each
+     - ``mh_bus`` is proved to return responses in the next cycle, but the
+       arbitration and the memory latency have no bound of their own.
+
+The recovery figures of the top-level error cases (``make top``) show the whole
+chain, from each injected event to the completion, within the 4,000 cycles
+that the specification allows.
 
 Encode jobs
 -----------
