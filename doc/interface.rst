@@ -663,10 +663,11 @@ each other slot at most once and give the 507 cycles without that condition.
 Evidence
 ^^^^^^^^
 
-The deadline sweep, kill, unit-release and builder figures and the writer's
-8-cycle step are proved for N = 2 with a four-entry completion ring (Formal
-proofs, section Results). The per-stage figures and the total are the sum of
-the proved stages. No proof counts the whole path of one job. The bounds that
+The deadline sweep, kill, unit-release and builder figures are proved for
+N = 2 (Formal proofs, section Results). The writer's 8-cycle step is not
+proved. It is asserted in every simulation (``a_write_step`` in
+``mh_ctl_cpl``), and its proof on a four-entry ring is undecided. The total is
+the sum of the stages. No proof counts the whole path of one job. The bounds that
 the proofs assume of the other units are shown as follows.
 
 .. list-table::

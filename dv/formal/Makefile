@@ -13,10 +13,10 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken sim sim_bus sim_harq_table lint clean
+  ctl_bound_broken ctl_release_broken ctl_cpl_step ctl_write_broken sim sim_bus sim_harq_table lint clean
 
 all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken
+  ctl_bound_broken ctl_release_broken
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -31,6 +31,10 @@ ctl_fetch:
 ctl_cpl:
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby prove progress cover
 
+# the writer step bound; undecided within 30 minutes, so it is not part of all
+ctl_cpl_step:
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby step
+
 # a two-entry completion ring, the smallest the specification allows
 ctl_cpl_ring2:
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby ring2
@@ -42,7 +46,7 @@ ctl_lock: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_lock mh_ctl_lock.sby prove
 
 ctl_bound: $(LOCK_PKG)
-	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby sweep pick finish
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby sweep pick finish release
 
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
 # counterexample (sby status FAIL, return code 2); a pass, an error or an undecided run stops make
@@ -55,7 +59,7 @@ ctl_lock_broken: $(LOCK_PKG)
 	  $(RTL)/ctl/mh_ctl_finish.sv > $(BROKEN)/mh_ctl_finish.sv
 	! cmp -s $(RTL)/ctl/mh_ctl_finish.sv $(BROKEN)/mh_ctl_finish.sv
 	sed -e 's#\.\./\.\./rtl/ctl/mh_ctl_finish.sv#$(BROKEN)/mh_ctl_finish.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ram_sp.sv#$(CURDIR)/mh_ram_sp.sv#' -e 's#^mh_ctl_lock_formal.sv#$(CURDIR)/mh_ctl_lock_formal.sv#' \
+	  -e 's#^mh_ram_sp.sv#$(CURDIR)/mh_ram_sp.sv#' -e 's#^mh_ctl_lock_formal.sv#$(CURDIR)/mh_ctl_lock_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
 	  mh_ctl_lock.sby > $(BROKEN)/mh_ctl_lock_broken.sby
 	grep -q 'broken/mh_ctl_finish.sv' $(BROKEN)/mh_ctl_lock_broken.sby
 	$(SBY) -f --prefix $(BROKEN)/mh_ctl_lock $(BROKEN)/mh_ctl_lock_broken.sby bmc; \
@@ -68,11 +72,42 @@ ctl_bound_broken: $(LOCK_PKG)
 	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/mh_ctl.sv
 	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/mh_ctl.sv
 	sed -e 's#\.\./\.\./rtl/ctl/mh_ctl.sv#$(BROKEN)/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' \
+	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
 	  mh_ctl_bound.sby > $(BROKEN)/mh_ctl_bound_broken.sby
 	grep -q 'broken/mh_ctl.sv' $(BROKEN)/mh_ctl_bound_broken.sby
 	$(SBY) -f --prefix $(BROKEN)/mh_ctl_bound $(BROKEN)/mh_ctl_bound_broken.sby bmc; \
 	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_bound_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+
+# a killed job is never handed to the completion builder, so it waits in the unit-release stage
+ctl_release_broken: $(LOCK_PKG)
+	@mkdir -p $(BROKEN)/release
+	sed 's/assign fin = occ_r & (res_r | killed_r)/assign fin = occ_r \& res_r/' \
+	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/release/mh_ctl.sv
+	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/release/mh_ctl.sv
+	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl\.sv$$#$(BROKEN)/release/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
+	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
+	  mh_ctl_bound.sby > $(BROKEN)/release/mh_ctl_bound_broken.sby
+	grep -q 'broken/release/mh_ctl.sv' $(BROKEN)/release/mh_ctl_bound_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/release/mh_ctl_bound $(BROKEN)/release/mh_ctl_bound_broken.sby release_bmc; \
+	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_release_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+	grep -q "failed assertion .*mh_ctl_bound_formal.sv:$$(grep -n 'assert (p_release_bound)' mh_ctl_bound_formal.sv | cut -d: -f1)\." \
+	  $(BROKEN)/release/mh_ctl_bound_release_bmc/logfile.txt
+
+# the writer never issues a completion again after an error response; not part of all, because
+# the bounded check did not reach a counterexample within 12 steps and 10 minutes
+ctl_write_broken:
+	@mkdir -p $(BROKEN)/write
+	sed 's/if ((state_r\[e\] == E_WAIT) && has_room\[e\])/if ((state_r[e] == E_WAIT) \&\& has_room[e] \&\& !retried_r[e])/' \
+	  $(RTL)/ctl/mh_ctl_cpl.sv > $(BROKEN)/write/mh_ctl_cpl.sv
+	! cmp -s $(RTL)/ctl/mh_ctl_cpl.sv $(BROKEN)/write/mh_ctl_cpl.sv
+	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl_cpl\.sv$$#$(BROKEN)/write/mh_ctl_cpl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
+	  -e 's#^mh_ctl_cpl_formal.sv#$(CURDIR)/mh_ctl_cpl_formal.sv#' \
+	  mh_ctl_cpl.sby > $(BROKEN)/write/mh_ctl_cpl_broken.sby
+	grep -q 'broken/write/mh_ctl_cpl.sv' $(BROKEN)/write/mh_ctl_cpl_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/write/mh_ctl_cpl $(BROKEN)/write/mh_ctl_cpl_broken.sby step_bmc; \
+	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_write_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+	grep -q "failed assertion .*mh_ctl_cpl_formal.sv:$$(grep -n 'assert (p_write_step)' mh_ctl_cpl_formal.sv | cut -d: -f1)\." \
+	  $(BROKEN)/write/mh_ctl_cpl_step_bmc/logfile.txt
 
 # two job slots and four processes for the lock and bound proofs
 $(LOCK_PKG): $(RTL)/common/mh_pkg.sv

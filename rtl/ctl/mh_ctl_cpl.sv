@@ -272,6 +272,29 @@ module mh_ctl_cpl
   )) <= N_OUT);
   a_order_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wq_count) + 32'(bq_count) <= N_OUT);
+
+  // while a completion is offered or held, a publish or an error response comes within 8 cycles
+  // of the last one, not counting bus waits, a ring held full by the host and a halt
+  logic sva_held;
+  logic sva_event;
+  logic sva_wait;
+  logic [7:0] sva_step_age_r;
+
+  always_comb begin
+    sva_held = i_cpl_valid;
+    for (int e = 0; e < N_OUT; e++) if (state_r[e] != E_FREE) sva_held = 1'b1;
+    sva_event = retire || (i_b_valid && (i_b_resp != RESP_OKAY));
+    sva_wait = (o_aw_valid && !i_aw_ready) || (o_w_valid && !i_w_ready) || (bq_valid && !i_b_valid)
+        || halted_r || !has_room[head_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !sva_held || sva_event) sva_step_age_r <= '0;
+    else if (!sva_wait && (sva_step_age_r != '1)) sva_step_age_r <= sva_step_age_r + 1'b1;
+  end
+
+  a_write_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_step_age_r <= 8'd8);
 `endif
 
 endmodule
