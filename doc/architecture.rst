@@ -143,7 +143,34 @@ the unit whatever its size, and symbols leave with the spacing they arrived
 with, so a change of M between jobs leaves no idle output. The ring holds the
 symbol being read, 1,200 cycles of later symbols and a 1,200-element symbol
 being written. A symbol waits at the input of a stage only while the words it
-needs are still taken or 128 symbols already wait there.
+needs are still taken, 128 symbols already wait there or its arrival time finds
+no room (see below).
+
+The read delay is the same for every M. A stage can read a symbol only once its
+last element is in, so a symbol of N elements is read no earlier than N cycles
+after its first element. If the delay followed the symbol's own size, a step
+from N1 to a larger N2 between jobs back to back would leave N2 - N1 idle cycles
+in each of the seven buffers, up to 8,316 cycles from M = 1 to M = 100 against
+the 300-cycle allowance. The delay of a symbol would have to cover the largest
+symbol still to come behind it, which the unit does not know when the symbol
+is read, so a small-M job keeps the latency of the largest size.
+
+Each buffer keeps the M of its symbols in a 128-entry queue and the arrival
+time of every first element in a separate queue of 11-bit times. A time leaves
+its queue in the cycle in which its symbol has waited 1,200 cycles, and a count
+of due symbols then lets the oldest symbol be read. Times arrive at most one per
+cycle and leave in arrival order at most one per cycle, so none waits longer
+than 1,200 cycles and the 11-bit time never wraps while it waits. A symbol of
+full length is written over at least 12 cycles, so at most 100 times are queued
+in any cycle before the oldest leaves. The queue holds 101, so that a new time
+can arrive in the cycle in which the oldest one leaves. Only a symbol cut short
+by a kill at the input can fill it, and the next symbol then waits at the input
+of stage 0. The seven buffers hold 7,777 bits of times and 6,272 bits of sizes
+in flip-flops, both below the 16 kbit above which a set of small arrays of one
+purpose goes onto macros. An assertion
+(``a_stamp_room``) fails if a time finds the queue full more than 1,200 cycles
+after the last symbol cut short, and ``make unit T=idft`` reaches 100 entries in
+every buffer.
 
 Writes wait in a 13-entry queue per bank and enter the bank in a cycle in which
 no read uses it. A read that is held by a stall further down does not block its
@@ -192,7 +219,9 @@ The unit test prints the peak per M while a buffer writes and reads symbols of
 one size. The largest is 11 entries, in the output buffer at M = 40.
 
 The settings of each symbol wait in a 1,024-entry RAM from its last input
-element to its last output element. A kill advances an 11-bit epoch counter of
+element to its last output element. The RAM is written in the cycle after the
+last input element, so that its address pins do not wait for the input
+handshake. A kill advances an 11-bit epoch counter of
 the slot when the slot has live symbols queued, and a symbol whose stored epoch
 no longer matches is dropped at the output, so the queue is never searched.
 Each advance needs a live symbol queued after the previous one, and symbols
@@ -403,17 +432,32 @@ read takes as long as a half-iteration, so its verdict arrives while the
 half-iteration after next is already writing, and that is why two buffers are
 not enough.
 
-The three buffers (18,432 bits) are held in flip-flops, sixteen lane arrays of
-384 bits each. A write places one bit in each of the sixteen banks at one
-offset, in QPP order during the interleaved half-iteration, while a read takes
-16 consecutive offsets of one bank. A macro word can be laid out for one of the
-two accesses only, and the other would need a transposition of the whole
-buffer, so the decision buffers stay off the macros. This is not the cheaper
-choice in area. Synthesized alone (``make synth UNIT=mh_tdec_hard``), the
-buffers with their read multiplexers and the CRC check take 106,327 cells,
-18,770 flip-flops and about 15,000 square micrometres, while the same bits on
-the macros that the RAM view picks (six fakeram7_256x32) would take about
-2,100 square micrometres before any transposition logic.
+The three buffers (18,432 bits) share one one-read-one-write array of 72 words
+of 256 bits with a bit write mask (``u_hard.u_dec``). A word holds 16
+consecutive offsets of all sixteen banks, bank ``b`` in bits ``16b`` to
+``16b + 15``, and buffer ``n`` starts at word ``24n``. A write places one bit in
+each bank at one offset, in QPP order during the interleaved half-iteration,
+and the mask limits it to those sixteen bits. The write of offset ``M - 1``
+also clears the rest of its word in every bank, so every word that is read has
+been written in full. The buffer being read is never written until it is free
+again, so a read never meets a write of the same word.
+
+A check or output read takes one word per cycle and keeps the 16 bits of one
+bank. When M is not a multiple of 16, the last word of a bank holds fewer bits,
+and a packing register carries the remainder into the next 16-bit word in
+natural order. The last word of a block can leave two output words, the second
+one cycle later. A read therefore takes ``P * ceil(M / 16)`` cycles instead of
+``ceil(K / 16)``. Both are 384 at K = 6,144, and the read stays shorter than the
+``M + W`` read cycles of a half-iteration.
+
+Held in flip-flops, as sixteen lane arrays of 384 bits, the buffers with their
+read multiplexers and the CRC check took 106,327 cells, 18,770 flip-flops and
+about 15,000 square micrometres (``make synth UNIT=mh_tdec_hard`` on the
+earlier RTL). On the four fakeregfile_128x64 that the RAM view picks for the
+array, the whole decoder synthesizes to 284,477 cells, 26,928 flip-flops and
+66,000 square micrometres, against 371,638 cells, 45,326 flip-flops and 77,600
+square micrometres with the buffers in flip-flops (``make synth UNIT=mh_tdec``),
+and still meets 2.504 ns at the slow corner before placement.
 
 With early stop on, the first half-iteration ``h`` whose decisions pass ends
 the block. The half-iteration in flight is cancelled, the output is read from
@@ -640,8 +684,8 @@ Budgets
      - 384 x 16 x 7 bits
      - one-read-one-write, one 16-lane word per offset
    * - decoder decisions
-     - 3 x 6,144 bits
-     - flip-flops
+     - 72 x 256 bits (three buffers)
+     - one-read-one-write with bit write mask, 16 offsets of every bank per word
    * - encoder bit buffers
      - 2 x 6,144 bits, held as 16-bit words and as two 8-bit banks
      - single-port per copy and buffer
