@@ -65,16 +65,29 @@ if {$worst_line eq ""} {
   error "no constrained path found in mh_bdm"
 }
 
-# worst path into each unit, from a port, the glue or another unit, and worst paths at the ports
-set boundary_lines {}
+# worst path into each unit, from a port, the glue or another unit, found in one search through
+# every input pin of every unit and kept per receiving unit
+set unit_inputs {}
 foreach unit_cell [get_cells {u_* g_enc.u_* g_enc/u_*}] {
-  set name [get_full_name $unit_cell]
-  if {$name eq "u_crc_matrix"} {
+  if {[get_full_name $unit_cell] eq "u_crc_matrix"} {
     continue
   }
-  set inputs [get_pins -of_objects $unit_cell -filter "direction == input"]
-  foreach path_end [find_timing_paths -path_delay max -through $inputs] {
-    lappend boundary_lines "into $name [path_line $path_end]"
+  foreach pin [get_pins -of_objects $unit_cell -filter "direction == input"] {
+    if {[get_full_name $pin] ne "[get_full_name $unit_cell]/i_clk"} {
+      lappend unit_inputs $pin
+    }
+  }
+}
+set boundary_lines {}
+set seen [dict create]
+foreach path_end [find_timing_paths -path_delay max -through $unit_inputs -group_path_count 5000 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint] {
+  set pins [[$path_end path] pins]
+  set start [owner [start_pin $pins]]
+  set end [owner [$path_end pin]]
+  if {$start ne $end && ![dict exists $seen $end]} {
+    dict set seen $end 1
+    lappend boundary_lines "into $end [path_line $path_end]"
   }
 }
 foreach path_end [find_timing_paths -path_delay max -from [all_inputs]] {
@@ -87,23 +100,26 @@ foreach path_end [find_timing_paths -path_delay max -to [all_outputs]] {
 set failing [llength [find_timing_paths -path_delay max -slack_max 0 -group_path_count 1000000 \
   -endpoint_path_count 1 -unique_paths_to_endpoint]]
 
-# cells, flip-flops and macros by kind, with their library area
+# cells, flip-flops and macros by kind, with their library area, counted per library cell
 set cells 0
 set flops 0
 set area 0.0
 set kinds [dict create]
-foreach cell [get_cells -hierarchical *] {
-  set lib_cell [get_lib_cells -of_objects $cell]
-  if {$lib_cell eq ""} {
+set library_cells [dict create]
+foreach lib_cell [get_lib_cells */*] {
+  dict set library_cells [get_name $lib_cell] [get_property $lib_cell area]
+}
+dict for {name cell_area} $library_cells {
+  set count [llength [get_cells -hierarchical -quiet -filter "ref_name == $name" *]]
+  if {$count == 0} {
     continue
   }
-  set name [get_name $lib_cell]
-  incr cells
-  set area [expr {$area + [get_property $lib_cell area]}]
+  incr cells $count
+  set area [expr {$area + $count * $cell_area}]
   if {[string match DFF* $name]} {
-    incr flops
+    incr flops $count
   } elseif {[string match fake* $name]} {
-    dict incr kinds $name
+    dict set kinds $name $count
   }
 }
 

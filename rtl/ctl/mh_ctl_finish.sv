@@ -73,8 +73,16 @@ module mh_ctl_finish
   est_rec_t                  ram_est;
   logic                      read;
 
+  logic         [     N-1:0] after_last;
+  logic         [     N-1:0] finished_after;
+
+  // round-robin from the slot served last, so a finished job in a high slot is not passed again
+  // and again by jobs that finish in lower slots
+  assign after_last = ~((N'(2) << slot_r) - N'(1));
+  assign finished_after = i_finished & after_last;
+
   assign o_take = (state_r == B_IDLE) && (|i_finished);
-  assign o_take_slot = first_one(i_finished);
+  assign o_take_slot = (|finished_after) ? first_one(finished_after) : first_one(i_finished);
   assign read = (state_r == B_READ) && i_rec_grant;
 
   always_ff @(posedge i_clk) begin
