@@ -632,9 +632,10 @@ service below.
 Order of service at 64 slots
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The kill path and the completion builder serve the lowest-numbered slot first,
-and admission fills the lowest free slot. The N + 4 and 3 + (N - 1) x 8
-figures count every other job once. With two slots that holds, because a slot
+The kill path serves the lowest-numbered slot first, the completion builder
+takes finished slots round-robin from the slot it served last, and admission
+fills the lowest free slot. The N + 4 and 3 + (N - 1) x 8 figures count every
+other job once. With two slots that holds, because a slot
 freed by the builder is not refilled before the builder is idle again, and the
 proofs show it. With more slots, a job can be passed a second time by a job
 admitted after it into a lower slot. ``mh_ctl_admit`` admits at most one job
@@ -648,17 +649,13 @@ cycles contains at most ceil((T + H) / 7) admissions, so T <= N + 4 +
 ceil((T + H) / 7). For N = 64 and H = 0 this gives T <= 80 cycles, 12 more
 than N + 4.
 
-Unit-release stage. The builder needs at least 5 cycles per job (IDLE, READ,
-DATA, REL and CPL) and at most 8 own cycles plus waits. Once its service time
-reaches 7 cycles, which release waits, the record port shared with dispatch and
-the encoder hand-over, and alternating rejections allow, admission keeps pace
-with it. With three or more slots a job can then be passed again and again by
-jobs that end at once in lower slots (encode jobs of an aborted carrier, decode
-jobs of a stale subframe) for as long as the host posts them. No bound of this
-stage follows from ``mh_ctl`` alone in that case. When no job is admitted into
-a lower slot during the wait, 3 + (N - 1) x 8 holds, 507 own cycles for N =
-64. A builder that starts its search after the slot it served last would pass
-each other slot at most once and give the 507 cycles without that condition.
+Unit-release stage. The builder searches the finished slots from the one
+after the slot it served last and wraps around, so every other finished slot
+is served at most once ahead of a waiting job, whatever is admitted meanwhile,
+and 3 + (N - 1) x 8 holds, 507 own cycles for N = 64. The proof at two slots
+does not tell the round-robin order from the lowest-first order that it
+replaced; the order is checked at 64 slots in simulation only (``a_release_bound``
+in ``mh_ctl``).
 
 Evidence
 ^^^^^^^^
