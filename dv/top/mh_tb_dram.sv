@@ -91,6 +91,12 @@ module mh_tb_dram
   typedef struct {
     logic [AXI_ADDR_W-1:0] addr;
     int len;
+    longint cycle;
+  } error_t;
+  error_t error_bursts[$];
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int len;
     bit is_write;
     longint cycle;
   } request_t;
@@ -192,6 +198,20 @@ module mh_tb_dram
     longint found;
     found = -1;
     foreach (error_cycles[i]) if (error_cycles[i] <= limit) found = error_cycles[i];
+    return found;
+  endfunction
+
+  // last error response to a burst that touches an address range inside a window, -1 if none
+  function automatic longint last_error_in(input logic [AXI_ADDR_W-1:0] low,
+                                           input logic [AXI_ADDR_W-1:0] high,
+                                           input longint after, input longint limit);
+    longint found;
+    found = -1;
+    foreach (error_bursts[i])
+    if (error_bursts[i].cycle > after && error_bursts[i].cycle <= limit &&
+        error_bursts[i].addr < high &&
+        error_bursts[i].addr + AXI_ADDR_W'((error_bursts[i].len + 1) * BEAT_BYTES) > low)
+      found = error_bursts[i].cycle;
     return found;
   endfunction
 
@@ -332,7 +352,10 @@ module mh_tb_dram
       // read data, in request order
       if (o_rvalid && i_rready) begin
         stat_read_beats[read_queue[0].id[AXI_ID_W-1-:2]]++;
-        if (o_rresp != RESP_OKAY) error_cycles.push_back(cycle);
+        if (o_rresp != RESP_OKAY) begin
+          error_cycles.push_back(cycle);
+          error_bursts.push_back('{addr: read_queue[0].addr, len: read_queue[0].len, cycle: cycle});
+        end
         if (read_beat == read_queue[0].len) begin
           if (read_queue[0].err) stat_read_errors++;
           void'(read_queue.pop_front());
@@ -358,6 +381,7 @@ module mh_tb_dram
       if (o_bvalid && i_bready) begin
         if (o_bresp != RESP_OKAY) begin
           error_cycles.push_back(cycle);
+          error_bursts.push_back('{addr: resp_queue[0].addr, len: resp_queue[0].len, cycle: cycle});
           write_error_cycles[resp_queue[0].addr[AXI_ADDR_W-1:5]].push_back(cycle);
         end
         void'(resp_queue.pop_front());

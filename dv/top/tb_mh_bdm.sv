@@ -1225,6 +1225,30 @@ module tb_mh_bdm #(
               break;
             end
           end
+      end else if (tokens[3] == "B" && tokens.size() == 6) begin
+        logic [AXI_ADDR_W-1:0] low;
+        logic [AXI_ADDR_W-1:0] high;
+        int scanned;
+        longint seen;
+        if ($sscanf({tokens[4], " ", tokens[5]}, "%h %h", low, high) != 2) begin
+          fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
+          return;
+        end
+
+        // wait for the first write burst into the range after the trigger
+        scanned = u_dram.requests.size();
+        seen = -1;
+        while (seen < 0) begin
+          @(posedge clk);
+          while (seen < 0 && scanned < u_dram.requests.size()) begin
+            if (u_dram.requests[scanned].is_write && u_dram.requests[scanned].addr < high &&
+                u_dram.requests[scanned].addr +
+                AXI_ADDR_W'((u_dram.requests[scanned].len + 1) * (AXI_DATA_W / 8)) > low)
+              seen = u_dram.requests[scanned].cycle;
+            scanned++;
+          end
+        end
+        note($sformatf("action: write burst into %h to %h at cycle %0d", low, high, seen));
       end else if (tokens[3] == "P" && tokens.size() == 5) begin
         if (!parse_dec(tokens[4], pause)) begin
           fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
@@ -1541,6 +1565,49 @@ module tb_mh_bdm #(
     return "before any master request of its own";
   endfunction
 
+  // the register header has no code for INPUT_ERROR, so the specification's value is used
+  localparam int ST_INPUT_ERROR = 11;
+
+  // the last error response on the job's own addresses, picked by its status: the output
+  // buffer for OUTPUT_ERROR, the transport block for INPUT_ERROR, the ring entry for
+  // DESC_ERROR, and the completion ring entry otherwise
+  function automatic longint own_error(input logic [255:0] cpl, input logic [255:0] desc,
+                                       input int line, input int entry, input longint written,
+                                       output string source);
+    int status;
+    int bytes;
+    int qm;
+    longint after;
+    logic [AXI_ADDR_W-1:0] low;
+    status = int'(beat_field(cpl, "CPL_STATUS"));
+    after = post_cycle.exists(line) ? post_cycle[line] : 0;
+    qm = 2 * (int'(beat_field(desc, "DESC_MODULATION")) + 1);
+    if (status == mh_const("ST_OUTPUT_ERROR")) begin
+      low = {beat_field(desc, "DESC_OUT_ADDR_HI") [7:0], beat_field(desc, "DESC_OUT_ADDR_LO")};
+
+      // an encode job writes G = 144 M Qm bits, a decode job the TB
+      if (beat_field(desc, "DESC_OPCODE") == mh_const("OPCODE_ENCODE"))
+        bytes = 18 * int'(beat_field(desc, "DESC_NUM_RB")) * qm;
+      else bytes = int'(beat_field(desc, "DESC_TB_SIZE")) / 8;
+      source = "its output buffer";
+    end else if (status == ST_INPUT_ERROR) begin
+      low = {beat_field(desc, "DESC_IN_ADDR_HI") [7:0], beat_field(desc, "DESC_IN_ADDR_LO")};
+      bytes = int'(beat_field(desc, "DESC_TB_SIZE")) / 8;
+      source = "its transport block";
+    end else if (status == mh_const("ST_DESC_ERROR")) begin
+      low = desc_base + AXI_ADDR_W'(
+          mh_ring_slot(int'(beat_field(cpl, "CPL_DESC_INDEX")), desc_log2) * RING_ENTRY);
+      bytes = RING_ENTRY;
+      source = "its descriptor ring entry";
+    end else begin
+      low = cpl_base + AXI_ADDR_W'(entry * RING_ENTRY);
+      bytes = RING_ENTRY;
+      after = entry_free_cycle[entry];
+      source = "its completion ring entry";
+    end
+    return u_dram.last_error_in(low, low + AXI_ADDR_W'(bytes), after, written);
+  endfunction
+
   // the completion against the run without the fault, and the recovery time of a faulted job
   function automatic void check_against_reference(input logic [255:0] cpl, input logic [255:0] desc,
                                                   input int line, input int entry,
@@ -1600,7 +1667,13 @@ module tb_mh_bdm #(
     // recovery time
     event_cycle = -1;
     source = kind;
-    if (kind == "bus") event_cycle = u_dram.last_error(r.written);
+    if (kind == "bus") begin
+      event_cycle = own_error(cpl, desc, line, entry, r.written, source);
+      if (event_cycle < 0) begin
+        fail($sformatf("%s: no error response on %s before its completion", who, source));
+        return;
+      end
+    end
     else if (kind == "abort") begin
       int carrier;
       carrier = int'(beat_field(desc, "DESC_CARRIER"));
