@@ -139,6 +139,10 @@ class CaseBuilder:
     def action_pause(self, cycles, after_cpl=0, after_sf=0, after_cycles=0):
         self.actions.append("%d %d %d P %d" % (after_cpl, after_sf, after_cycles, cycles))
 
+    def action_wait_write(self, low, high, after_cpl=0, after_sf=0, after_cycles=0):
+        """Hold the later actions until a master write burst touches bytes low to high - 1."""
+        self.actions.append("%d %d %d B %x %x" % (after_cpl, after_sf, after_cycles, low, high))
+
     def proc_command(self, command, proc, **trigger):
         self.action_write("PROC_CMD", 0, command << 12 | proc, **trigger)
         self.irq |= IRQ_PROC_DONE
@@ -261,8 +265,11 @@ class CaseBuilder:
         """Outcome of the job's own transmission without stored values, for checking a case."""
         return rx.decode_soft(entry.desc, self.receive(entry), self.config).status
 
-    def kill(self, entry, status, in_flight=False):
-        """A job ended before its decode, or in flight: no output, process invalidated."""
+    def kill(self, entry, status, in_flight=False, combined=None):
+        """A job ended before its decode, or in flight: no output, process invalidated.
+
+        combined is the number of code blocks that a RETX job combined before the kill, None
+        when the case does not know it."""
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
@@ -271,7 +278,7 @@ class CaseBuilder:
         self.irq |= IRQ_CPL
         if entry.mode in ("NEW", "RETX"):
             self.harq_areas(entry)
-        entry.flags_mask, flags = killed_flags(entry.mode, entry.flags, in_flight)
+        entry.flags_mask, flags = killed_flags(entry.mode, entry.flags, in_flight, combined)
         entry.expect = (status, entry.flags_mask, flags, num_cb, 0, 0)
 
     def lose(self, entry):
@@ -292,7 +299,8 @@ class CaseBuilder:
     def event(self, entry, kind, value=0):
         """The fault that the job's recovery time is measured from.
 
-        bus: the last error response before its completion; abort: the CAR_CTRL.ABORT write;
+        bus: the last error response to its own addresses before its completion (output
+        buffer, transport block, descriptor ring entry or completion ring entry); abort: the CAR_CTRL.ABORT write;
         late: its deadline, or its post or the last marker when the subframe was old; arm: the
         parity flag of the memory named by value (0 staging, else decoder); watchdog: the
         decoder's watchdog flag; cap: the end of the decode of its last code block; delay: its
@@ -428,16 +436,21 @@ def crc_start_values(init_a, init_b):
         tables.crc_init_a, tables.crc_init_b = saved
 
 
-def killed_flags(mode, flags, in_flight):
+def killed_flags(mode, flags, in_flight, combined=None):
     """Mask and value of a killed job's flags.
 
-    NO_STORED_DATA and DISABLED follow from the acquire. RETX says that the job combined, which
-    a job killed before its decode never did; a RETX job killed in flight may have combined some
-    of its code blocks, so RETX is left open there."""
+    NO_STORED_DATA and DISABLED follow from the acquire. RETX is set when at least one code
+    block was combined with the stored buffer, which a job killed before its decode never did.
+    For a RETX job killed in flight it follows combined, the number of code blocks combined
+    before the kill, and is left open when the case cannot know that number."""
     mask = KILLED_FLAG_MASK | rx.NO_STORED_DATA | rx.DISABLED | rx.RETX
+    value = flags & (rx.NO_STORED_DATA | rx.DISABLED)
     if in_flight and mode == "RETX":
-        mask &= ~rx.RETX
-    return mask, flags & (rx.NO_STORED_DATA | rx.DISABLED)
+        if combined is None:
+            mask &= ~rx.RETX
+        elif combined > 0:
+            value |= rx.RETX
+    return mask, value
 
 
 def default_channel(seed, snr_db=SNR_DB, cfo_hz=1200.0, delay=3):
@@ -1005,8 +1018,8 @@ def case_fetch_error(seed, fault=True):
     b.notes.append("process 50, NDI 1, TB 1000 bits: rv 0 at M 2 (rate 1.8) fails and leaves"
                    " the process VALID; the retransmission at M 6 acquires as RETX and its"
                    " HARQ read of code block 0 at %x answers SLVERR once, so it completes OK"
-                   " with FETCH_ERROR, decoded from its own transmission; RETX is not"
-                   " compared" % address)
+                   " with FETCH_ERROR, decoded from its own transmission, and with RETX"
+                   " clear because its one code block was not combined" % address)
     return b
 
 
@@ -1156,6 +1169,76 @@ def case_abort_writeback(seed, fault=True):
                    " process 25 with NDI 1 (64QAM, M 96, rv 2) on subframe 872, posted after"
                    " the abort's completion, runs NEW with NO_STORED_DATA"
                    % (pause, first_written, last_written))
+    return b
+
+
+def case_abort_retx_combined(seed, fault=True):
+    b = CaseBuilder("abort_retx_combined", seed)
+
+    # two carriers at one sample every two cycles would fill the FFT completely
+    b.params["SAMPLE_PERIOD"] = 3
+    b.add_carrier(0, 640, 4, default_channel(seed))
+    b.add_carrier(1, 80, 3, default_channel(seed + 1, cfo_hz=-700.0, delay=2))
+    first = decode_job(b, stream_index=1, tb_size=16000, num_rb=100, rb_start=0, proc=29, ndi=1,
+                       root=1187, n_cs=3, seed_idx=6)
+    retx = decode_job(b, stream_index=2, tb_size=16000, num_rb=100, rb_start=0, proc=29, ndi=1,
+                      rv=2, root=1171, n_cs=7, seed_idx=6, after_cpl=1)
+    other = decode_job(b, carrier=1, stream_index=2, tb_size=2000, num_rb=20, rb_start=40,
+                       proc=30, root=233, n_cs=9, seed_idx=7)
+    again = decode_job(b, stream_index=3, tb_size=16000, num_rb=100, rb_start=0, proc=29, ndi=1,
+                       root=1163, n_cs=1, seed_idx=6, after_cpl=3)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.transmit(other)
+    b.transmit(again, tx.tb_bits)
+    b.render()
+
+    for entry in (first, other):
+        b.admit(entry)
+    if b.complete(first).status != rx.OK:
+        raise AssertionError("abort_retx_combined: the first transmission must pass")
+    b.admit(retx)
+    if retx.mode != "RETX":
+        raise AssertionError("abort_retx_combined: the retransmission must acquire as RETX")
+    num_cb = coding.segment(retx.desc.tb_size, retx.desc.qm, retx.desc.num_rb).num_cb
+    if num_cb < 3:
+        raise AssertionError("abort_retx_combined: the retransmission needs several code blocks")
+    b.check_status = True
+    if not fault:
+        b.complete(retx)
+        b.complete(other)
+        b.admit(again)
+        b.complete(again)
+        return b
+
+    # A write-back carries the combined values, and the fetch, combine and write-back of a
+    # block overlap, so the burst that writes the last beat of code block 0 shows the whole
+    # block combined. The abort follows it while the later blocks are still to be combined.
+    seg = coding.segment(retx.desc.tb_size, retx.desc.qm, retx.desc.num_rb)
+    last_beat = rx.harq_address(b.config, 29, 0) + 32 * (-(-(seg.sizes[0] + 4) // 14) - 1)
+    b.action_wait_write(last_beat, last_beat + 32, after_cpl=1)
+    b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
+    b.kill(retx, rx.ABORTED, in_flight=True, combined=1)
+    b.event(retx, "abort")
+    if b.complete(other).status != rx.OK:
+        raise AssertionError("abort_retx_combined: the carrier 1 job must pass")
+    b.admit(again)
+    result = b.complete(again)
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("abort_retx_combined: the third job must run NEW and pass")
+    b.event(again, "dependent")
+    b.stat_cb = None
+    b.reference = case_abort_retx_combined(seed, fault=False)
+    b.notes.append("process 29, NDI 1: a QPSK job over the whole band (M 100, TB 16000 bits,"
+                   " three code blocks, rv 0) on carrier 0 subframe 641 passes; the"
+                   " retransmission (rv 2, subframe 642) is posted after that completion and"
+                   " acquires as RETX; CAR_CTRL.ABORT of carrier 0 is written as soon as the"
+                   " write-back burst holding the last beat of code block 0 (%x) is seen, so"
+                   " block 0 was combined whole and the job completes ABORTED with RETX set, and"
+                   " blocks 1 and 2 are not yet written back; the carrier 1"
+                   " job on subframe 82 (M 20, process 30) completes OK as without the abort;"
+                   " a third job on process 29 with NDI 1 (subframe 643) runs NEW with"
+                   " NO_STORED_DATA" % last_beat)
     return b
 
 
@@ -1718,6 +1801,7 @@ CASES = {
     "qam256_m75": case_qam256_m75,
     "abort_writeback": case_abort_writeback,
     "late_decoding": case_late_decoding,
+    "abort_retx_combined": case_abort_retx_combined,
     "retx_after_fetch_flush": case_retx_after_fetch_flush,
     "reset_busy": case_reset_busy,
     "qpsk_full_band": case_qpsk_full_band,

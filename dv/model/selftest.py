@@ -459,6 +459,8 @@ def case_files_follow_the_contract():
                 if row[3] == "W":
                     assert len(row) == 7 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
                     int(row[5], 16), int(row[6], 16)
+                elif row[3] == "B":
+                    assert len(row) == 6 and int(row[4], 16) < int(row[5], 16), (name, row)
                 else:
                     assert row[3] == "P" and len(row) == 5 and row[4].isdigit(), (name, row)
             for row in rows("params.txt"):
@@ -476,6 +478,22 @@ def case_files_follow_the_contract():
             assert sum(markers) == wanted, (name, sum(markers), wanted)
             for index in plan.lost_markers:
                 assert markers[index * air.SUBFRAME_SAMPLES] == 0, name
+
+
+@check
+def killed_job_flags():
+    import mkcase
+    retx_mask = mkcase.KILLED_FLAG_MASK | rx.NO_STORED_DATA | rx.DISABLED | rx.RETX
+
+    # before the decode nothing was combined
+    assert mkcase.killed_flags("RETX", rx.RETX, False) == (retx_mask, 0)
+
+    # in flight RETX follows the combined code blocks, open when they are not known
+    assert mkcase.killed_flags("RETX", rx.RETX, True, 1) == (retx_mask, rx.RETX)
+    assert mkcase.killed_flags("RETX", rx.RETX, True, 0) == (retx_mask, 0)
+    assert mkcase.killed_flags("RETX", rx.RETX, True) == (retx_mask & ~rx.RETX, 0)
+    assert mkcase.killed_flags("NEW", rx.NO_STORED_DATA, True, 0) == (retx_mask, rx.NO_STORED_DATA)
+    assert mkcase.killed_flags("DISABLED", rx.DISABLED, True) == (retx_mask, rx.DISABLED)
 
 
 @check
@@ -506,6 +524,7 @@ def cases_expect_their_outcomes():
         "qam256_m75": [0],
         "abort_writeback": [0, 10, 0, 0],
         "late_decoding": [0, 6, 0],
+        "abort_retx_combined": [0, 10, 0, 0],
         "retx_after_fetch_flush": [1, 1, 0],
         "reset_busy": [0, 255, 0, 0],
         "qpsk_full_band": [0],
@@ -539,6 +558,7 @@ def cases_expect_their_outcomes():
         "multi_job_subframe": [0x04] * 3,
         "abort_writeback": [0x04, 0x00, 0x04, 0x04],
         "late_decoding": [0x04, 0x00, 0x04],
+        "abort_retx_combined": [0x00, 0x08, 0x04, 0x04],
         "retx_after_fetch_flush": [0x00, 0x01, 0x04],
         "reset_busy": [0x00, 0x00, 0x00, 0x00],
         "crc_zero_word": [0x04, 0x04, 0x04],
