@@ -79,7 +79,7 @@ names the test or run that covers each case, or says that none does yet.
      - 440-beat code-block areas make code block 1's bursts cross 4 KB.
      - minor
      - 448 beats per code block; HARQ base and stride aligned to 512 bytes.
-     - ``mh_bus`` assertions ``a_ar_4k`` and ``a_aw_4k`` in every test that runs the bus
+     - ``mh_bus`` assertions ``a_ar_4k`` and ``a_aw_4k`` in every test that runs the bus, and the testbench's AXI checker in every top-level case
    * - R13
      - K = 528 gives 33 steps per engine at 16 engines, so a four-step word spans two words of one bank.
      - minor
@@ -170,7 +170,7 @@ names the test or run that covers each case, or says that none does yet.
      - A killed job's symbols stay in mh_idft after its completion. If kills of the reused slot advanced its epoch back to a queued symbol's value, that symbol would leave as data of the job now in the slot.
      - serious as reported
      - None needed: a kill advances the epoch only when a live symbol of the slot was queued since the last advance, so at most 1,028 advances pass while one symbol waits, against 2,048 epoch values. An assertion checks that no advance lands on a queued epoch.
-     - ``make unit T=idft`` (a killed job held behind a 12,000-cycle output stall, seven killed jobs in its slot, then a live job; a copy with a 2-bit epoch fails)
+     - ``make unit T=idft`` (a killed job held behind a 12,000-cycle output stall, seven killed jobs in its slot, then a live job); no kept run shows that a copy with a narrower epoch fails
    * - C4
      - The 16-entry write queues of the mh_idft buffers fill at full rate, because every symbol's end marker takes a free bank cycle and a read held by a stall blocks its bank.
      - minor
@@ -180,7 +180,7 @@ names the test or run that covers each case, or says that none does yet.
      - The interface's coding table said that the TB CRC starts from zero, and a write of a polynomial or start value during a CRC had no stated outcome.
      - minor
      - The table names the start value registers, and the specification states the 32-cycle latency of such a write, the undefined result of a CRC in flight and the outcome of a polynomial without its ``D^0`` term.
-     - review of ``doc/interface.rst``
+     - none: the wording of the interface specification (Air format, Registers and Concurrent requests) only; ``make top T=crc_zero_word`` and ``make unit T=crc`` run the start values
    * - C6
      - mh_rrec withdrew a block from its drain on its own staging parity error before the kill arrived, and mh_harq compensated with a header filter. A kill arriving with a block's first beat left mh_harq waiting for beats that never came.
      - serious
@@ -190,7 +190,7 @@ names the test or run that covers each case, or says that none does yet.
      - A drain parity error in the same cycle as an accumulator parity error of another job was dropped, so the held drain waited for a kill that never came and the receive chain stopped.
      - serious
      - The second event is reported one cycle later from a one-entry register; an assertion checks that a held drain sees its kill within ``N_JOB_SLOTS + 8`` cycles.
-     - assertion ``a_held_drain_killed`` in every test; no test produces the coincidence
+     - assertion ``a_held_drain_killed`` in every test; no test produces the coincidence, and the top level cannot time it, because each ``PARITY_INJECT`` arm poisons whichever staging write comes next and neither those writes nor the drain are seen at the ports
    * - C8
      - A HARQ fetch error restarted the combine pass and withdrew the beat on offer to mh_tdec without a kill.
      - minor
@@ -200,7 +200,7 @@ names the test or run that covers each case, or says that none does yet.
      - A RETX-mode job whose only code block failed its HARQ read, or that was killed before its decode, reported RETX although nothing was combined.
      - minor
      - mh_harq reports per slot whether a block was combined with stored data, and RETX follows it.
-     - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``
+     - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``; ``make top T=abort_retx_combined`` checks RETX set on a job aborted after a whole code block was combined (it passes that check and fails the 4,000-cycle bound, a known failure)
    * - C10
      - The decoder input memory holds 16 x 96 words of four steps, 6,144 steps, so the four tail steps of K = 6,144 (twelve soft values that drive the last engine's segment end) have no stated place or parity.
      - minor
