@@ -200,7 +200,7 @@ names the test or run that covers each case, or says that none does yet.
      - A RETX-mode job whose only code block failed its HARQ read, or that was killed before its decode, reported RETX although nothing was combined.
      - minor
      - mh_harq reports per slot whether a block was combined with stored data, and RETX follows it.
-     - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``; ``make top T=abort_retx_combined`` checks RETX set on a job aborted after a whole code block was combined (it passes that check and fails the 4,000-cycle bound, a known failure)
+     - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``; ``make top T=abort_retx_partial`` checks RETX clear on a job aborted during the combine pass of its first block; ``make top T=abort_retx_combined`` checks RETX set on a job aborted after a whole code block was combined (it passes that check and fails the 4,000-cycle bound, a known failure)
    * - C10
      - The decoder input memory holds 16 x 96 words of four steps, 6,144 steps, so the four tail steps of K = 6,144 (twelve soft values that drive the last engine's segment end) have no stated place or parity.
      - minor

@@ -1172,8 +1172,9 @@ def case_abort_writeback(seed, fault=True):
     return b
 
 
-def case_abort_retx_combined(seed, fault=True):
-    b = CaseBuilder("abort_retx_combined", seed)
+def abort_retx_case(name, whole, seed, fault=True):
+    """A RETX job aborted after code block 0 was combined whole, or during its combine pass."""
+    b = CaseBuilder(name, seed)
 
     # two carriers at one sample every two cycles would fill the FFT completely
     b.params["SAMPLE_PERIOD"] = 3
@@ -1196,13 +1197,13 @@ def case_abort_retx_combined(seed, fault=True):
     for entry in (first, other):
         b.admit(entry)
     if b.complete(first).status != rx.OK:
-        raise AssertionError("abort_retx_combined: the first transmission must pass")
+        raise AssertionError("%s: the first transmission must pass" % name)
     b.admit(retx)
     if retx.mode != "RETX":
-        raise AssertionError("abort_retx_combined: the retransmission must acquire as RETX")
-    num_cb = coding.segment(retx.desc.tb_size, retx.desc.qm, retx.desc.num_rb).num_cb
-    if num_cb < 3:
-        raise AssertionError("abort_retx_combined: the retransmission needs several code blocks")
+        raise AssertionError("%s: the retransmission must acquire as RETX" % name)
+    seg = coding.segment(retx.desc.tb_size, retx.desc.qm, retx.desc.num_rb)
+    if seg.num_cb < 3:
+        raise AssertionError("%s: the retransmission needs several code blocks" % name)
     b.check_status = True
     if not fault:
         b.complete(retx)
@@ -1212,34 +1213,53 @@ def case_abort_retx_combined(seed, fault=True):
         return b
 
     # A write-back carries the combined values, and the fetch, combine and write-back of a
-    # block overlap, so the burst that writes the last beat of code block 0 shows the whole
-    # block combined. The abort follows it while the later blocks are still to be combined.
-    seg = coding.segment(retx.desc.tb_size, retx.desc.qm, retx.desc.num_rb)
-    last_beat = rx.harq_address(b.config, 29, 0) + 32 * (-(-(seg.sizes[0] + 4) // 14) - 1)
-    b.action_wait_write(last_beat, last_beat + 32, after_cpl=1)
+    # block overlap. The burst that writes the last beat of code block 0 shows the whole block
+    # combined. The first burst into its area, taken before the fetch of its last beat, shows
+    # the combine pass still running, which the testbench checks against the reads.
+    area = rx.harq_address(b.config, 29, 0)
+    last_beat = area + 32 * (-(-(seg.sizes[0] + 4) // 14) - 1)
+    if whole:
+        b.action_wait_write(last_beat, last_beat + 32, after_cpl=1)
+    else:
+        b.action_wait_write(area, area + rx.CB_BYTES, after_cpl=1)
+        b.checks.append("unread %d %x" % (b.entries.index(retx), last_beat))
     b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
-    b.kill(retx, rx.ABORTED, in_flight=True, combined=1)
+    b.kill(retx, rx.ABORTED, in_flight=True, combined=1 if whole else 0)
     b.event(retx, "abort")
     if b.complete(other).status != rx.OK:
-        raise AssertionError("abort_retx_combined: the carrier 1 job must pass")
+        raise AssertionError("%s: the carrier 1 job must pass" % name)
     b.admit(again)
     result = b.complete(again)
     if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
-        raise AssertionError("abort_retx_combined: the third job must run NEW and pass")
+        raise AssertionError("%s: the third job must run NEW and pass" % name)
     b.event(again, "dependent")
     b.stat_cb = None
-    b.reference = case_abort_retx_combined(seed, fault=False)
+    b.reference = abort_retx_case(name, whole, seed, fault=False)
+    if whole:
+        trigger = ("the write-back burst holding the last beat of code block 0 (%x) is seen, so"
+                   " block 0 was combined whole and the job completes ABORTED with RETX set,"
+                   " and blocks 1 and 2 are not yet written back" % last_beat)
+    else:
+        trigger = ("the first write-back burst into code block 0's area (%x) is seen, before the"
+                   " fetch of the block's last beat (%x), so the abort falls in the block's"
+                   " combine pass and the job completes ABORTED with RETX clear"
+                   % (area, last_beat))
     b.notes.append("process 29, NDI 1: a QPSK job over the whole band (M 100, TB 16000 bits,"
                    " three code blocks, rv 0) on carrier 0 subframe 641 passes; the"
                    " retransmission (rv 2, subframe 642) is posted after that completion and"
-                   " acquires as RETX; CAR_CTRL.ABORT of carrier 0 is written as soon as the"
-                   " write-back burst holding the last beat of code block 0 (%x) is seen, so"
-                   " block 0 was combined whole and the job completes ABORTED with RETX set, and"
-                   " blocks 1 and 2 are not yet written back; the carrier 1"
-                   " job on subframe 82 (M 20, process 30) completes OK as without the abort;"
-                   " a third job on process 29 with NDI 1 (subframe 643) runs NEW with"
-                   " NO_STORED_DATA" % last_beat)
+                   " acquires as RETX; CAR_CTRL.ABORT of carrier 0 is written as soon as %s;"
+                   " the carrier 1 job on subframe 82 (M 20, process 30) completes OK as"
+                   " without the abort; a third job on process 29 with NDI 1 (subframe 643)"
+                   " runs NEW with NO_STORED_DATA" % trigger)
     return b
+
+
+def case_abort_retx_combined(seed, fault=True):
+    return abort_retx_case("abort_retx_combined", True, seed, fault)
+
+
+def case_abort_retx_partial(seed, fault=True):
+    return abort_retx_case("abort_retx_partial", False, seed, fault)
 
 
 def case_late_decoding(seed, fault=True):
@@ -1802,6 +1822,7 @@ CASES = {
     "abort_writeback": case_abort_writeback,
     "late_decoding": case_late_decoding,
     "abort_retx_combined": case_abort_retx_combined,
+    "abort_retx_partial": case_abort_retx_partial,
     "retx_after_fetch_flush": case_retx_after_fetch_flush,
     "reset_busy": case_reset_busy,
     "qpsk_full_band": case_qpsk_full_band,

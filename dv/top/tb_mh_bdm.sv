@@ -421,6 +421,7 @@ module tb_mh_bdm #(
   } record_t;
 
   logic [AXI_ADDR_W-1:0] harq_addr[int][$];
+  logic [AXI_ADDR_W-1:0] unread_addr[int];
   int harq_beats[int][$];
   event_t events[int];
   int iter_expect[int];
@@ -724,6 +725,10 @@ module tb_mh_bdm #(
         if (!(tokens[2] inside {"bus", "abort", "late", "arm", "watchdog", "cap", "delay", "dependent"}))
           ok = 1'b0;
         if (ok) events[int'(a)] = '{kind: tokens[2], value: b};
+      end else if (tokens.size() == 3 && tokens[0] == "unread") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_hex(tokens[2], hex_a)) ok = 1'b0;
+        if (ok) unread_addr[int'(a)] = AXI_ADDR_W'(hex_a);
       end else if (tokens.size() == 6 && tokens[0] == "est") begin
         int values[4];
         longint number;
@@ -1565,9 +1570,6 @@ module tb_mh_bdm #(
     return "before any master request of its own";
   endfunction
 
-  // the register header has no code for INPUT_ERROR, so the specification's value is used
-  localparam int ST_INPUT_ERROR = 11;
-
   // the last error response on the job's own addresses, picked by its status: the output
   // buffer for OUTPUT_ERROR, the transport block for INPUT_ERROR, the ring entry for
   // DESC_ERROR, and the completion ring entry otherwise
@@ -1590,7 +1592,7 @@ module tb_mh_bdm #(
         bytes = 18 * int'(beat_field(desc, "DESC_NUM_RB")) * qm;
       else bytes = int'(beat_field(desc, "DESC_TB_SIZE")) / 8;
       source = "its output buffer";
-    end else if (status == ST_INPUT_ERROR) begin
+    end else if (status == mh_const("ST_INPUT_ERROR")) begin
       low = {beat_field(desc, "DESC_IN_ADDR_HI") [7:0], beat_field(desc, "DESC_IN_ADDR_LO")};
       bytes = int'(beat_field(desc, "DESC_TB_SIZE")) / 8;
       source = "its transport block";
@@ -1688,6 +1690,13 @@ module tb_mh_bdm #(
         return;
       end
       if (event_cycle >= 0) note($sformatf("%s: aborted %s", who, abort_stage(line, desc, event_cycle)));
+
+      // a beat that the abort must precede the fetch of, so that its block was still combining
+      if (unread_addr.exists(line) && event_cycle >= 0 &&
+          u_dram.first_burst(unread_addr[line], unread_addr[line] + AXI_ADDR_W'(AXI_DATA_W / 8), 1'b0,
+                             post_cycle[line], event_cycle) >= 0)
+        fail($sformatf("%s: the beat at %h was read before the abort, so the case missed its block's combine pass",
+                       who, unread_addr[line]));
     end
     else if (kind == "late") begin
       if (deadline_cycle.exists(line) && deadline_cycle[line] < r.written) begin
