@@ -705,7 +705,9 @@ At release, a NEW or RETX job leaves the entry VALID with its ``NDI`` and
 ``TB_SIZE``, unless the job was killed, a write-back failed or the entry was
 marked for invalidation, in which case it is EMPTY with the job's ``NDI``. A
 DISABLED job leaves it EMPTY. The process is released only after all its
-write-back responses have returned.
+write-back responses have returned. While a NEW job owns an entry, the
+entry is EMPTY, so ``PROC_STATUS.VALID`` reads 0 from the acquire until the
+release.
 
 Host commands in ``PROC_CMD`` act on one entry:
 
@@ -1059,6 +1061,10 @@ Concurrent requests
   ring still go to the FFT.
 * ``ABORT`` kills every job of the carrier that is in a slot at the time of
   the write, each with ABORTED.
+  A job whose deadline passed less than one sweep of the slot table (about
+  65 cycles) before the write may complete LATE or ABORTED, because the
+  deadline sweep registers a passed deadline up to that late. A job whose
+  deadline passed earlier completes LATE.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
   fetch. A value more than the ring size ahead of ``DESC_CONS`` is not checked.
   ``CPL_CONS`` may be written at any time and frees entries at once.
