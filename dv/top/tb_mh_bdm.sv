@@ -421,6 +421,7 @@ module tb_mh_bdm #(
   } record_t;
 
   logic [AXI_ADDR_W-1:0] harq_addr[int][$];
+  logic [AXI_ADDR_W-1:0] unread_addr[int];
   int harq_beats[int][$];
   event_t events[int];
   int iter_expect[int];
@@ -724,6 +725,10 @@ module tb_mh_bdm #(
         if (!(tokens[2] inside {"bus", "abort", "late", "arm", "watchdog", "cap", "delay", "dependent"}))
           ok = 1'b0;
         if (ok) events[int'(a)] = '{kind: tokens[2], value: b};
+      end else if (tokens.size() == 3 && tokens[0] == "unread") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_hex(tokens[2], hex_a)) ok = 1'b0;
+        if (ok) unread_addr[int'(a)] = AXI_ADDR_W'(hex_a);
       end else if (tokens.size() == 6 && tokens[0] == "est") begin
         int values[4];
         longint number;
@@ -1225,6 +1230,30 @@ module tb_mh_bdm #(
               break;
             end
           end
+      end else if (tokens[3] == "B" && tokens.size() == 6) begin
+        logic [AXI_ADDR_W-1:0] low;
+        logic [AXI_ADDR_W-1:0] high;
+        int scanned;
+        longint seen;
+        if ($sscanf({tokens[4], " ", tokens[5]}, "%h %h", low, high) != 2) begin
+          fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
+          return;
+        end
+
+        // wait for the first write burst into the range after the trigger
+        scanned = u_dram.requests.size();
+        seen = -1;
+        while (seen < 0) begin
+          @(posedge clk);
+          while (seen < 0 && scanned < u_dram.requests.size()) begin
+            if (u_dram.requests[scanned].is_write && u_dram.requests[scanned].addr < high &&
+                u_dram.requests[scanned].addr +
+                AXI_ADDR_W'((u_dram.requests[scanned].len + 1) * (AXI_DATA_W / 8)) > low)
+              seen = u_dram.requests[scanned].cycle;
+            scanned++;
+          end
+        end
+        note($sformatf("action: write burst into %h to %h at cycle %0d", low, high, seen));
       end else if (tokens[3] == "P" && tokens.size() == 5) begin
         if (!parse_dec(tokens[4], pause)) begin
           fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
@@ -1541,6 +1570,46 @@ module tb_mh_bdm #(
     return "before any master request of its own";
   endfunction
 
+  // the last error response on the job's own addresses, picked by its status: the output
+  // buffer for OUTPUT_ERROR, the transport block for INPUT_ERROR, the ring entry for
+  // DESC_ERROR, and the completion ring entry otherwise
+  function automatic longint own_error(input logic [255:0] cpl, input logic [255:0] desc,
+                                       input int line, input int entry, input longint written,
+                                       output string source);
+    int status;
+    int bytes;
+    int qm;
+    longint after;
+    logic [AXI_ADDR_W-1:0] low;
+    status = int'(beat_field(cpl, "CPL_STATUS"));
+    after = post_cycle.exists(line) ? post_cycle[line] : 0;
+    qm = 2 * (int'(beat_field(desc, "DESC_MODULATION")) + 1);
+    if (status == mh_const("ST_OUTPUT_ERROR")) begin
+      low = {beat_field(desc, "DESC_OUT_ADDR_HI") [7:0], beat_field(desc, "DESC_OUT_ADDR_LO")};
+
+      // an encode job writes G = 144 M Qm bits, a decode job the TB
+      if (beat_field(desc, "DESC_OPCODE") == mh_const("OPCODE_ENCODE"))
+        bytes = 18 * int'(beat_field(desc, "DESC_NUM_RB")) * qm;
+      else bytes = int'(beat_field(desc, "DESC_TB_SIZE")) / 8;
+      source = "its output buffer";
+    end else if (status == mh_const("ST_INPUT_ERROR")) begin
+      low = {beat_field(desc, "DESC_IN_ADDR_HI") [7:0], beat_field(desc, "DESC_IN_ADDR_LO")};
+      bytes = int'(beat_field(desc, "DESC_TB_SIZE")) / 8;
+      source = "its transport block";
+    end else if (status == mh_const("ST_DESC_ERROR")) begin
+      low = desc_base + AXI_ADDR_W'(
+          mh_ring_slot(int'(beat_field(cpl, "CPL_DESC_INDEX")), desc_log2) * RING_ENTRY);
+      bytes = RING_ENTRY;
+      source = "its descriptor ring entry";
+    end else begin
+      low = cpl_base + AXI_ADDR_W'(entry * RING_ENTRY);
+      bytes = RING_ENTRY;
+      after = entry_free_cycle[entry];
+      source = "its completion ring entry";
+    end
+    return u_dram.last_error_in(low, low + AXI_ADDR_W'(bytes), after, written);
+  endfunction
+
   // the completion against the run without the fault, and the recovery time of a faulted job
   function automatic void check_against_reference(input logic [255:0] cpl, input logic [255:0] desc,
                                                   input int line, input int entry,
@@ -1600,7 +1669,13 @@ module tb_mh_bdm #(
     // recovery time
     event_cycle = -1;
     source = kind;
-    if (kind == "bus") event_cycle = u_dram.last_error(r.written);
+    if (kind == "bus") begin
+      event_cycle = own_error(cpl, desc, line, entry, r.written, source);
+      if (event_cycle < 0) begin
+        fail($sformatf("%s: no error response on %s before its completion", who, source));
+        return;
+      end
+    end
     else if (kind == "abort") begin
       int carrier;
       carrier = int'(beat_field(desc, "DESC_CARRIER"));
@@ -1615,6 +1690,13 @@ module tb_mh_bdm #(
         return;
       end
       if (event_cycle >= 0) note($sformatf("%s: aborted %s", who, abort_stage(line, desc, event_cycle)));
+
+      // a beat that the abort must precede the fetch of, so that its block was still combining
+      if (unread_addr.exists(line) && event_cycle >= 0 &&
+          u_dram.first_burst(unread_addr[line], unread_addr[line] + AXI_ADDR_W'(AXI_DATA_W / 8), 1'b0,
+                             post_cycle[line], event_cycle) >= 0)
+        fail($sformatf("%s: the beat at %h was read before the abort, so the case missed its block's combine pass",
+                       who, unread_addr[line]));
     end
     else if (kind == "late") begin
       if (deadline_cycle.exists(line) && deadline_cycle[line] < r.written) begin
