@@ -106,6 +106,9 @@ def block_list():
     add(make("k1056_zero", 1056, HIGH, 19, c=2, cb=1, kind="zero"))
     add(make("k512_noise", 512, HIGH, 20, kind="noise"))
     add(make("k104_noise", 104, HIGH, 21, c=2, cb=0, filler=24, kind="noise"))
+    # decision reads that end with two output words
+    add(make("k88_filler", 88, -1.5, 25, filler=8))
+    add(make("k504", 504, -3.0, 26, c=2, cb=1))
 
     # early stop off, other caps and scales
     add(make("k528_full", 528, -3.0, 30, c=3, cb=1, early=0, cap=3))
