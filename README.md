@@ -34,8 +34,9 @@ The specification is `doc/interface.rst`, the design is described in
 - The turbo decoder at sixteen engines: run-time parallelism from K, QPP
   banking with a crossbar, forward prologue and trained segment ends, early
   stop on the code block or TB CRC, iteration cap, watchdog, parity on the
-  input and extrinsic memories, and its input memory on one-port macros (one
-  array per bank and buffer holding all three planes). It equals the bit-exact
+  input and extrinsic memories, its input memory on one-port macros (one
+  array per bank and buffer holding all three planes) and its decision
+  buffers on one-read-one-write register files with a bit write mask. It equals the bit-exact
   fixed-point model (`dv/model/tdec_fixed.py`) in every decision, iteration
   count and CRC result of its unit test and of the BLER run.
 - CRC start values (`CRC_INIT_A`, `CRC_INIT_B`, all ones at reset) in every CRC
@@ -60,12 +61,13 @@ The specification is `doc/interface.rst`, the design is described in
 - The statistics counters (`STAT_JOBS`, `STAT_CRC_FAIL`, `STAT_KILLED`,
   `STAT_CB`), the `CAR_STATUS` overrun bit, the interrupt causes and the
   completion's noise and timing estimates checked against the model.
-- Random traffic on four carriers from eight fixed seeds: QPSK to 256QAM,
+- Random traffic on four carriers from ten fixed seeds: QPSK to 256QAM,
   every legal M, one to four code blocks, RV 0 to 3, NEW, RETX and DISABLED
   processes, host flush, disable and enable, busy and illegal descriptors,
   injected bus errors, late jobs, carrier aborts that hit jobs in flight,
   memory latency drawn per burst and backpressure, with RETRIED and the mode
-  flags of killed jobs compared, all against the model.
+  flags of killed jobs compared, all against the model. Each bus-error
+  recovery is measured from an error response on the job's own addresses.
 - Encode jobs through the forward-link encoder (`mh_enc`): every block size and
   redundancy version in its unit test, repetition past the circular buffer,
   bus errors on the TB read (INPUT_ERROR) and on an output write, kills in
@@ -83,12 +85,14 @@ The specification is `doc/interface.rst`, the design is described in
   word never written, checked by one shared checker module).
 - SymbiYosys proofs of the bus, the process table, the ring writers, the
   encode hand-over, the release of every HARQ lock on every exit of a job, and
-  three stages of the completion bound (`dv/formal/README.rst`). The HARQ
+  four of the five stages of the completion bound: deadline sweep, kill, unit
+  release and completion builder (`dv/formal/README.rst`). The HARQ
   protocol models run in rumur.
 - 149 deliberate one-line faults across every unit, run as a mutant schema
   (each row behind its own run-time select in a copy of the design).
 - Layout of `mh_bus` with the stock flow to a routed design that meets timing
-  at both corners, and gate-level runs of `mh_ctl`, `mh_crc` and `mh_bus`.
+  at both corners, and gate-level runs of `mh_ctl`, `mh_crc`, `mh_bus` and
+  `mh_harq`, and of the unit test of `mh_rrec` on its netlist.
 
 ## Running
 
@@ -122,8 +126,9 @@ the check of the RAM synthesis views and the mutants.
 
 A top-level case is written by the reference model (`dv/model/mkcase.py`) and
 run by the testbench against a behavioral memory with 120 cycles of latency.
-Six random-traffic seeds (`random_1` to `random_6`) and two with encode jobs
-(`random_enc_1`, `random_enc_2`) run in `make test`; another seed runs with
+Eight random-traffic seeds (`random_1` to `random_6`, `random_48` and
+`random_50`) and two with encode jobs (`random_enc_1`, `random_enc_2`) run in
+`make test`; another seed runs with
 `make top T=random_<seed> NAME=random_<seed>`, and `random_enc_<seed>` mixes
 encode jobs in. Tests and mutant rows listed in `dv/known_failures.txt` fail
 without failing the run and are named in its output, each with its reason.
@@ -148,101 +153,96 @@ taken while other builds shared the cores, so their run times say little.
 | Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | | 10 % BLER at about 0.43 dB Eb/N0 (1,000 blocks per point) | `make bler-model` |
 | Encoder cycles per block, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 | 3,085 | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst completion 193,249 cycles (0.484 ms) with early stop, 332,767 cycles (0.833 ms) without; job slots 12 at every loaded boundary, staging, decoder input and completion queues 0 | `make fullload` |
-| Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 20 to 237 | `make top T=<case>`, figure printed by the testbench |
+| Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 in the directed cases (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 16 to 1,118 (`random_14`, outside `make test`); `abort_retx_combined` fails at 11,392 (known issues) | `make top T=<case>`, figure printed by the testbench |
 | Delay added by a HARQ read or write-back error | at most 4,000 cycles | at most 1,018 (`retx_after_fetch_flush`) | `make top T=<case>` |
 | Kill of 64 waiting jobs, 120-cycle memory | | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
-| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec | 149 rows (128 drawn, 21 chosen): 126 caught by their test, 4 proved equivalent with eqy, 19 surviving, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
+| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (128 drawn, 21 chosen): 129 caught by their test, 11 proved equivalent (4 with eqy, 7 with Yosys induction), 9 surviving: 2 waived (bus arbitration order) and 7 equivalent by reading but not proved, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 98.6 % of lines or more and 96.4 % of branches or more, all 80 cover points hit (one run, on the design before the decoder input memory moved onto macros and before the mh_crc tail fix; about an hour at three tests at a time on a loaded machine, so outside CI) | `make coverage` |
-| Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing at its last run; mh_tdec +454 ps with 371,638 cells, 45,326 flip-flops and 273 macros after its input memory moved onto macros (721,726 cells and 122,791 flip-flops before); the rows of mh_idft, mh_harq, mh_rrec and mh_regs predate their last RTL change; table in `syn/README.rst` | `make synth UNIT=<module>` |
+| Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +83 ps with 411,118 cells, 41,649 flip-flops and 40 macros; mh_rrec +298 ps, the least margin after mh_idft; the mh_ctl row predates its round-robin completion builder; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Layout of mh_bus, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells, no DRC violation | `make pnr UNIT=mh_bus` |
-| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | mh_ctl, mh_crc and mh_bus pass | `make gls UNIT=<module>` |
+| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | mh_ctl, mh_crc, mh_bus and mh_harq pass; the mh_rrec unit test passes on its netlist and its reset check passed when run by hand, not yet through `make gls` | `make gls UNIT=<module>` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
 
+Release 1.0 is not claimed: the open items below include a failing case on a
+recovery bound, the whole design has no timing figure, and only mh_bus has a
+routed layout.
+
+- `abort_retx_combined` fails. A RETX job of three code blocks, aborted as
+  soon as the write-back of its first block is complete, completes ABORTED
+  with RETX as specified, but 11,392 cycles after the abort, above the
+  4,000-cycle bound and about as late as without the abort.
+  `abort_retx_partial` (the abort during the first block's combine pass)
+  passes in 698 cycles with RETX clear. The cause has not been found.
 - The whole design has not been timed. A flat synthesis of `mh_bdm` does not
-  finish, and `make synth-whole` (the glue with the units as black boxes,
-  linked with the unit netlists in OpenSTA) has not been run, because several
-  unit netlists are not yet built on their final RTL. The rows of mh_idft,
-  mh_harq, mh_rrec and mh_regs in `syn/README.rst` predate their last RTL
-  change.
-- Only `mh_bus` has a routed layout. mh_crc reached detailed routing and was
-  ended by the out-of-memory killer while the machine was full, mh_harq
-  stopped at macro placement at 40 % utilization (now set to 35 %, not run
-  again), and mh_ingress, mh_rrec, mh_eq and mh_regs were not run to the end.
-  Units above about 40,000 cells (mh_fft, mh_chest, mh_idft, mh_demap, mh_tdec,
-  mh_enc, mh_ctl) have no layout. Release 1.0 is therefore not claimed.
-- Gate-level runs exist for mh_ctl, mh_crc and mh_bus only. The unit
-  testbenches use constructs that Icarus Verilog 13 rejects, so the unit test
-  runs on the netlist in Verilator, and only the reset check from unknown state
-  runs in Icarus.
-- The completion bound is proved for three of its five stages (deadline sweep,
-  kill and completion builder, at two job slots). The unit-release and writer
-  stages are worked out in the specification, not proved. The kill path and
-  the completion builder serve the lowest slot first, so at 64 slots a job in a
-  high slot can be overtaken by jobs admitted later into lower slots, and the
-  per-stage formulas are not shown there.
-- Coverage has been measured once, before the last changes of mh_tdec and
-  mh_crc, and 42 lines and branches that `make test` does not reach are not yet
-  listed one by one with a reason (`make coverage-report` writes them to
-  `build/cover/uncovered.txt`).
-- 19 of the 149 mutant rows survive their tests. Two concern the bus
-  arbitration order, which the specification leaves open; eleven are
-  equivalent by reading but not proved by eqy; six need tests that are not
-  written yet (decoder flush and window slots, the extrinsic-index invariant at
-  an offset sum of exactly M, an ALL_ZERO job followed by another, back-to-back
-  segmentations, and the VALID bit of an owned NEW process, which the
-  specification does not define). Each row is listed with its reason in
-  `dv/known_failures.txt`. `scripts/mutants.py` has grown to about 1,200 lines,
-  including a small expression parser for the mutant schema.
-- Random seeds beyond the eight of `make test`: random_7 to random_17,
-  random_enc_3 and random_enc_4 ran once on the design before the RETX fix
-  (they failed only on that flag), and random_18 to random_55, random_enc_5
-  and random_enc_6 once on the design before the mh_crc tail fix, 53 seeds in
-  all. Seeds 14, 27 and 47 found the mh_crc fault (two output beats completed
-  in one cycle, the first lost), now fixed and covered by `make unit T=crc`;
-  14 and 27 pass on the fixed design. Two seeds fail and are not fixed:
-  - `random_48`: descriptor 24 completes 5,451 cycles after its carrier abort,
-    above the 4,000-cycle bound; the completion ring halted once in that run
-    after repeated completion write errors, which may hold the completion.
-  - `random_50`: descriptor 31 completes ABORTED where LATE is expected, 6,464
-    cycles after its deadline passed, so the deadline did not end it in time.
-  Either may be a fault of the design or of the generator's expectations; the
-  cause has not been looked for. Seeds 7 to 17 have not been run again since
-  the RETX fix.
-- The inverse DFT now holds every symbol for about 8,400 cycles whatever its
-  size, so a small-M job's latency grows by about 8,000 cycles. Its per-stage
-  symbol queues hold 18,816 bits in flip-flops, over the architecture's rule
-  that a set of small arrays of one purpose above about 16 kbit goes onto
-  macros, and the paths of its new write-queue drain are not timed.
+  finish, and `make synth-whole` (the unit netlists linked under the glue in
+  OpenSTA) WHOLE_PLACEHOLDER
+- Only `mh_bus` has a routed layout. LAYOUT_PLACEHOLDER Units above about
+  40,000 cells (mh_fft, mh_chest, mh_idft, mh_demap, mh_tdec, mh_enc, mh_ctl,
+  mh_eq, mh_rrec, mh_regs) have no layout.
+- The synthesized netlist does not run a top-level test: the linked design of
+  about 1.2 million cells would need about 25 GB and three hours to build in
+  Verilator (`syn/README.rst`). `make gls-top` (one unit's netlist inside the
+  RTL of the others) has not been run. The unit testbenches use constructs that
+  Icarus Verilog 13 rejects, so the unit test runs on the netlist in Verilator,
+  and only the reset check from unknown state runs in Icarus. The reset check
+  now treats a slot output beside a valid output as data, so `o_kill_slot` of
+  mh_ctl is no longer checked.
+- The completion writer's stage of the completion bound is not proved: its
+  8-cycle step is asserted in every simulation, and its proof
+  (`make -C dv/formal ctl_cpl_step`) is undecided and stays outside `make
+  formal`. No proof counts the whole path of one job, and the proofs run at
+  two job slots. The kill path serves the lowest slot first, so at 64 slots a
+  kill request can wait 80 cycles rather than N + 4 = 68; the completion
+  builder now serves round-robin, which the two-slot proofs cannot tell from
+  the old lowest-first order (`doc/interface.rst`, Completion bound).
+- COVERAGE_PLACEHOLDER
+- 9 of the 149 mutant rows survive. Rows 39 and 154 concern the bus
+  arbitration order, which the specification leaves open, and are the two
+  waived rows. Rows 72, 90, 96, 107, 109, 147 and 155 are equivalent by
+  reading and not proved by a tool; each reason and attempt is in
+  `dv/known_failures.txt`. Seven equivalences were proved with Yosys
+  `equiv_induct` (`scripts/mutants.py prove`) rather than eqy or mcy.
+  `scripts/mutants.py` has grown to about 1,350 lines, with its own
+  expression parser for the mutant schema.
+- Random seeds beyond the ten of `make test` ran once each: random_7 to
+  random_17, random_enc_3 and random_enc_4 on the design with the seed 48 fix,
+  and random_18 to random_47, random_49, random_51 to random_55, random_enc_5
+  and random_enc_6 (38 seeds) on the design before it; all passed.
+  random_enc_7 to random_enc_9 were not run. Random traffic does not compare
+  RETX for jobs aborted in flight, because the model does not know how far
+  such a job got.
+- The inverse DFT holds every symbol for about 8,400 cycles whatever its size,
+  so a small-M job's latency grows by about 8,000 cycles. The delay cannot
+  follow M without idle output at a step to a larger M, because the delay of a
+  symbol would have to cover the largest symbol still to come behind it
+  (`doc/architecture.rst`, inverse DFT). Symbols cut short by kills can fill
+  its arrival-time queue and hold its input for up to 1,200 cycles; no test
+  measures that.
 - The inverse DFT's twiddle unit gives the nearest value of the 2^-14 grid in
   57 % of phases (largest error 1.01 LSB, mean +0.24 LSB) because of its
   quarter-wave table at 2^-15 and the double rounding; the unit test bounds it.
-- The decoder's three decision buffers (18,432 bits) stay in flip-flops,
-  although the measured figure favours macros (about 15,000 µm² in flip-flops
-  against about 2,100 µm² worked out for six fakeram7_256x32), because their
-  writes and the CRC read cross the bank and offset order; `doc/architecture.rst`
-  gives the reasoning. The decoder's macro count grew from 107 to 273 because
-  the RAM view picks small macros for the 73-bit input words. Only
-  `N_ENGINES = 16` has been simulated; below 16 engines the systematic copy and
-  the extrinsic memory are deeper than the one-read-one-write view allows.
+- The decoder's macro count grew from 107 to 277 because the RAM view picks
+  small macros for the 73-bit input words. Only `N_ENGINES = 16` has been
+  simulated; below 16 engines the systematic copy and the extrinsic memory are
+  deeper than the one-read-one-write view allows.
 - The synthesis views assume that a macro holds its read data while idle or
   writing; the platform's own macro models drive X then.
 - The encoder selects about 11.6 bits per cycle, so a K = 6,144 block with more
   than about 70,000 selected bits would take longer than 6,144 cycles (worked
   out from the design, not measured). No legal job has E_r exactly equal to the
   circular buffer, so that case is not tested.
-- A RETX job killed after at least one of its code blocks was combined reports
-  RETX; the model leaves that case open and no test checks it.
 - A drain parity error that meets an accumulator parity error of another job
-  in the same cycle is covered by an assertion only; no test produces the
-  coincidence. Only the decoder unit test runs with `+ram_check_init`.
-- In random traffic the output-error recovery figure is taken from the last
-  error response before the completion, which may belong to another job.
-- `.ci/run` took 37 minutes on eight cores shared with other jobs (lint, elab
-  and test about 21 minutes, formal 9, the protocol models and RAM views 1,
-  mutants 7), so `make test` alone takes longer
-  than the ten minutes aimed at, and on two cores the whole run would take well
-  over an hour.
+  in the same cycle is covered by an assertion only. The top level cannot time
+  the coincidence, because each `PARITY_INJECT` arm poisons the next staging
+  write and neither those writes nor the drain show at the ports. Only the
+  decoder unit test runs with `+ram_check_init`.
+- The withdrawal of a job offer to mh_chest and mh_rrec on its kill (the fix
+  found by seed 48) is covered by `random_48` and an assertion; the mh_ctl
+  unit test has no case that withdraws such an offer.
+- `.ci/run` took CI_PLACEHOLDER, so `make test` alone takes longer than the ten
+  minutes aimed at, and on two cores the whole run would take well over an
+  hour.
