@@ -6,7 +6,9 @@ import sys
 
 import numpy as np
 
-# rtl against the model of the same estimator (h in units of 1/16 store unit)
+# rtl against the model of the same estimator (h in units of 1/16 store unit); the relative
+# part of the h bound is taken on the magnitude of the element, because the rounding of the
+# complex arithmetic does not split along the real and imaginary parts
 H_ABS = 4.0
 H_REL = 2e-3
 NOISE_REL = 0.03
@@ -25,6 +27,36 @@ def load(build, name, cols):
     return data
 
 
+def stale_trials(job, re, est, late, trials):
+    """Phase 5 streams a data symbol overwritten before it is read, phase 6 estimates from an
+    overwritten reference symbol; each runs once per trial and must end late every time."""
+    slot = job["slot"]
+    fails = []
+    rows = re[re[:, 1] == slot]
+    lt = late[late[:, 1] == slot]
+    e = est[est[:, 1] == slot]
+    if len(lt) != trials:
+        fails.append(f"slot {slot}: {len(lt)} late reports in {trials} trials")
+    if len(rows) and rows[:, 5].any():
+        fails.append(f"slot {slot}: stream completed from an overwritten symbol")
+    if len(rows) > trials * 12 * job["m"]:
+        fails.append(f"slot {slot}: {len(rows)} elements, more than one symbol per trial")
+    if job["phase"] == 6 and (len(e) or len(rows)):
+        fails.append(f"slot {slot}: output from an overwritten reference symbol")
+    if job["phase"] == 5:
+        if len(e) != trials:
+            fails.append(f"slot {slot}: {len(e)} estimate reports in {trials} trials")
+        model_nv = min(65535.0, job["noise"])
+        for row in e:
+            if abs(int(row[2]) - model_nv) > NOISE_REL * model_nv + NOISE_ABS:
+                fails.append(f"slot {slot}: noise {row[2]} against model {model_nv:.1f}")
+            if abs(int(row[3]) - job["timing"]) > TIMING_ABS:
+                fails.append(f"slot {slot}: timing {row[3]} against model {job['timing']:.1f}")
+    print(f"slot {slot}: {len(lt)} late reports, {len(e)} estimates and {len(rows)} elements"
+          f" in {trials} stale-symbol trials")
+    return fails
+
+
 def main(build):
     exp = json.load(open(os.path.join(build, "chest_expected.json")))
     re = load(build, "re_out.txt", 15)
@@ -38,7 +70,11 @@ def main(build):
     if events != exp["events"]:
         fails.append(f"subframe events {events}, expected {exp['events']}")
 
+    trials = exp["trials"]
     for job in exp["jobs"]:
+        if job["phase"] in (5, 6):
+            fails += stale_trials(job, re, est, late, trials)
+            continue
         slot = job["slot"]
         m = job["m"]
         n = 12 * m
@@ -77,8 +113,8 @@ def main(build):
             if not np.all(ok):
                 first_bad = int(np.argmin(ok))
                 fails.append(f"slot {slot}: field {name} wrong from element {first_bad}")
-        bound_re = H_ABS + H_REL * np.abs(h_re[s])
-        bound_im = H_ABS + H_REL * np.abs(h_im[s])
+        bound_re = H_ABS + H_REL * np.abs(h_re[s] + 1j * h_im[s])
+        bound_im = bound_re
         err_re = np.abs(rows[:, 8] - h_re[s])
         err_im = np.abs(rows[:, 9] - h_im[s])
         if np.any(err_re > bound_re) or np.any(err_im > bound_im):
@@ -88,7 +124,10 @@ def main(build):
         model_noise = job["noise"]
         if cnt and np.any(np.abs(4 * rows[:, 10] - model_noise) > NOISE_REL * model_noise + NOISE_EQ_ABS):
             fails.append(f"slot {slot}: element noise {rows[0, 10]}*4 against model {model_noise:.1f}")
-        if cnt and phase != 1:
+        if cnt and phase != 1 and not job["tracks"]:
+            print(f"slot {slot}: M={m}, {cnt} elements, largest h error {max(err_re.max(), err_im.max()):.1f},"
+                  " no comparison with the true channel, which the smoother cannot follow")
+        if cnt and phase != 1 and job["tracks"]:
             true = np.tile(np.array(job["true_h_re"]) + 1j * np.array(job["true_h_im"]), 12)[s]
             got = rows[:, 8] + 1j * rows[:, 9]
             rel = np.sqrt(np.mean(np.abs(got - true) ** 2) / np.mean(np.abs(true) ** 2))
@@ -97,7 +136,7 @@ def main(build):
             if rel > TRUE_H_REL:
                 fails.append(f"slot {slot}: rms error against the true channel {rel:.3f}")
         e = est[est[:, 1] == slot]
-        if phase in (0, 3) and len(e) != 1:
+        if phase in (0, 3, 7) and len(e) != 1:
             fails.append(f"slot {slot}: {len(e)} estimate reports")
         elif phase in (2, 4) and len(e) != 0:
             fails.append(f"slot {slot}: estimate reported for a job that ended in its estimation")
@@ -133,8 +172,8 @@ def main(build):
             if cnt >= total or (cnt and rows[:, 5].any()):
                 fails.append(f"slot {slot}: stream completed despite the overwrite")
             print(f"slot {slot}: late after {cnt} of {total} elements")
-    if len(late) != 2:
-        fails.append(f"{len(late)} late reports in all, expected 2")
+    if len(late) != 2 + 2 * trials:
+        fails.append(f"{len(late)} late reports in all, expected {2 + 2 * trials}")
     for f in fails:
         print(f)
     if fails:

@@ -11,11 +11,19 @@ import model  # noqa: E402
 
 N_USED = 1200
 SCALE = 256.0
+# the five-element smoother follows the true channel only for a short delay at a good SNR
+TRACK_DELAY = 16.0
+TRACK_SNR = 10.0
 
 # (slot, carrier, subframe, rb_start, M, root, n_cs, snr_db, delay, kill_after, phase)
 # phase 0 runs while carrier 1 writes its other half, 1 while carrier 0 overwrites the job's
 # subframe, 2 is killed during its estimation, 3 follows it, 4 starts while carrier 1
-# overwrites the job's first reference symbol
+# overwrites the job's first reference symbol. Phase 7 runs on subframe 103, stored after
+# that: slot 14 has a delay of 800 samples, so that the phase turns by more than a quarter
+# turn per subcarrier, and slot 15 a noise estimate past the 16-bit report. Phases 5 and 6
+# are the stale-symbol trials that follow: 5 is a data pass that finds its first data symbol
+# overwritten, 6 an estimation, started one cycle later in each trial, that finds its first
+# reference symbol overwritten.
 JOBS = [
     (3, 0, 100, 0, 25, 17, 0, 30.0, 1.5, -1, 0),
     (9, 1, 7, 5, 1, 3, 7, 35.0, 0.0, -1, 0),
@@ -27,7 +35,12 @@ JOBS = [
     (60, 0, 101, 0, 100, 7, 3, 28.0, 5.0, -1, 2),
     (61, 1, 7, 0, 4, 20, 6, 25.0, 0.5, -1, 3),
     (62, 1, 7, 10, 90, 1000, 4, 25.0, 2.25, -1, 4),
+    (14, 0, 103, 10, 40, 13, 2, 30.0, 800.0, -1, 7),
+    (15, 0, 103, 50, 45, 29, 8, -3.0, 2.0, -1, 7),
+    (21, 0, 103, 0, 2, 5, 0, 30.0, 1.0, -1, 5),
+    (22, 1, 11, 0, 1, 7, 3, 30.0, 0.0, -1, 6),
 ]
+STALE_TRIALS = 24
 
 
 def channel(rng, delay, n):
@@ -83,6 +96,9 @@ def main(build):
     grids[(1, 8)], _ = subframe(rng, [])
     grids[(0, 102)], _ = subframe(rng, [])
     grids[(1, 9)], _ = subframe(rng, [])
+    grids[(0, 103)], t = subframe(rng, [j for j in JOBS if (j[1], j[2]) == (0, 103)])
+    truth.update(t)
+    grids[(0, 105)], _ = subframe(rng, [])
 
     main_syms = [bin_lines(c, s, grids[(c, s)]) for c, s in [(0, 100), (1, 7), (0, 101)]]
     with open(os.path.join(build, "bins_main.txt"), "w") as f:
@@ -94,18 +110,29 @@ def main(build):
         with open(os.path.join(build, name), "w") as f:
             for lines in bin_lines(key[0], key[1], grids[key], bad):
                 f.write("\n".join(lines) + "\n")
+    with open(os.path.join(build, "bins_late.txt"), "w") as f:
+        for lines in bin_lines(0, 103, grids[(0, 103)]):
+            f.write("\n".join(lines) + "\n")
+    # only the first symbol of subframe 105, so that subframe 103 keeps its reference symbols
+    with open(os.path.join(build, "bins_stale.txt"), "w") as f:
+        f.write("\n".join(bin_lines(0, 105, grids[(0, 105)])[0]) + "\n")
+    with open(os.path.join(build, "trials.txt"), "w") as f:
+        f.write(f"{STALE_TRIALS}\n")
 
-    expected = {"events": [[0, 100, 0], [1, 7, 0], [0, 101, 0], [1, 8, 1], [0, 102, 0], [1, 9, 0]],
-                "jobs": []}
+    expected = {"events": [[0, 100, 0], [1, 7, 0], [0, 101, 0], [1, 8, 1], [0, 102, 0], [1, 9, 0],
+                           [0, 103, 0]],
+                "jobs": [], "trials": STALE_TRIALS}
     with open(os.path.join(build, "jobs.txt"), "w") as f:
         for job in JOBS:
             slot, car, sf, rb, m, q, ncs, snr, delay, kill_after, phase = job
             mod = slot % 4
             c_init = (slot * 2654435761) % 2 ** 31
             f.write(f"{slot} {car} {sf} {mod} {rb} {m} {q} {ncs} {c_init} {kill_after} {phase}\n")
-            h, noise, timing = model.estimate(grids[(car, sf)], rb, m, q, ncs)
+            # the phase 6 job names a subframe that the store no longer holds
+            grid = grids.get((car, sf), np.zeros((14, N_USED), dtype=complex))
+            h, noise, timing = model.estimate(grid, rb, m, q, ncs)
             n = 12 * m
-            y = grids[(car, sf)][model.DATA_SYMBOLS, 12 * rb:12 * rb + n]
+            y = grid[model.DATA_SYMBOLS, 12 * rb:12 * rb + n]
             expected["jobs"].append({
                 "slot": slot, "carrier": car, "subframe": sf, "mod": mod, "c_init": c_init, "m": m,
                 "kill_after": kill_after, "phase": phase,
@@ -113,7 +140,8 @@ def main(build):
                 "h_re": h.real.tolist(), "h_im": h.imag.tolist(), "noise": noise, "timing": timing,
                 "true_h_re": (truth[slot][0] * SCALE * model.H_SCALE).real.tolist() if slot in truth else [],
                 "true_h_im": (truth[slot][0] * SCALE * model.H_SCALE).imag.tolist() if slot in truth else [],
-                "true_noise": truth[slot][1] if slot in truth else 0.0, "true_delay": delay * 16})
+                "true_noise": truth[slot][1] if slot in truth else 0.0, "true_delay": delay * 16,
+                "tracks": delay <= TRACK_DELAY and snr >= TRACK_SNR})
     with open(os.path.join(build, "chest_expected.json"), "w") as f:
         json.dump(expected, f)
 

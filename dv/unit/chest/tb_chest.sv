@@ -41,6 +41,7 @@ module tb_chest;
   int fd_kill;
   int re_count[N_JOB_SLOTS];
   int lates;
+  int trials;
 
   always #1 clk = ~clk;
 
@@ -277,6 +278,9 @@ module tb_chest;
       n_jobs++;
     end
     $fclose(fd);
+    fd = $fopen("trials.txt", "r");
+    if (fd == 0 || $fscanf(fd, "%d\n", trials) != 1) $fatal(1, "TEST FAILED: trials.txt missing");
+    $fclose(fd);
     fd_re = $fopen("re_out.txt", "w");
     fd_est = $fopen("est_out.txt", "w");
     fd_sf = $fopen("sf_out.txt", "w");
@@ -328,15 +332,37 @@ module tb_chest;
     join
     repeat (200) @(posedge clk);
     wait_idle("the reference overwrite phase");
+
+    // jobs on a subframe stored after the others
+    feed_bins("bins_late.txt");
+    repeat (10) @(posedge clk);
+    for (int j = 0; j < n_jobs; j++) if (phase[j] == 7) submit(j);
+    wait_idle("the late subframe phase");
+
+    // stale-symbol trials: the data pass of one job and the estimation of the next each find
+    // their first symbol overwritten, with the estimation started one cycle later per trial,
+    // so that in one of them both report late in the same cycle
+    feed_bins("bins_stale.txt");
+    repeat (20) @(posedge clk);
+    for (int t = 0; t < trials; t++) begin
+      for (int j = 0; j < n_jobs; j++) if (phase[j] == 5) submit(j);
+      @(negedge clk);
+      while (!job_ready) @(negedge clk);
+      repeat (t) @(negedge clk);
+      for (int j = 0; j < n_jobs; j++) if (phase[j] == 6) submit(j);
+      repeat (50) @(posedge clk);
+      wait_idle("the stale-symbol trials");
+    end
     repeat (20) @(posedge clk);
     $fclose(fd_re);
     $fclose(fd_est);
     $fclose(fd_sf);
     $fclose(fd_late);
     $fclose(fd_kill);
-    if (lates != 2) $display("TEST FAILED: %0d late reports, expected 2", lates);
+    if (lates != 2 + 2 * trials)
+      $display("TEST FAILED: %0d late reports, expected %0d", lates, 2 + 2 * trials);
     else if (busy != '0) $display("TEST FAILED: busy at the end");
-    else if (!newest_sf_valid[0] || newest_sf[0] != SF_W'(102) || newest_sf[1] != SF_W'(9))
+    else if (!newest_sf_valid[0] || newest_sf[0] != SF_W'(105) || newest_sf[1] != SF_W'(9))
       $display("TEST FAILED: newest subframes %0d %0d", newest_sf[0], newest_sf[1]);
     else $display("TEST PASSED: flow complete, values in check.py");
     $finish;
