@@ -131,6 +131,9 @@ def main():
         jobs.append(dict(kind=KILL, tb=400, mod=0, m=2, rv=0, kill_after=mode))
         jobs.append(dict(kind=NORMAL, tb=800, mod=1, m=3, rv=2))
 
+    # C = 7, which never divides 144 M, so the last code block takes the larger E
+    jobs.append(dict(kind=NORMAL, tb=40000, mod=2, m=100, rv=2))
+
     # back-to-back K = 6144 blocks, at rate about 1/2 and with repetition
     jobs.append(dict(kind=PERF, tb=6120 * 8 - 24, mod=2, m=100, rv=0))
     jobs.append(dict(kind=PERF, tb=6120 * 4 - 24, mod=3, m=100, rv=2))
