@@ -136,11 +136,11 @@ def main():
                 failures.append(f"{kind} pulses on carrier {c}: {counts[kind][c]}, expected at least {n}")
         for c, n in events.get(f"{kind}_after", {}).items():
             if late_counts[kind][c] < n:
-                failures.append(f"{kind} pulses on carrier {c} in phase C: {late_counts[kind][c]}, "
+                failures.append(f"{kind} pulses on carrier {c} from phase C on: {late_counts[kind][c]}, "
                                 f"expected at least {n}")
         for c, n in late_counts[kind].items():
             if c not in events.get(f"{kind}_after", {}):
-                failures.append(f"{n} {kind} pulses on carrier {c} in phase C, expected none")
+                failures.append(f"{n} {kind} pulses on carrier {c} from phase C on, expected none")
     for c, numbers in events["subframes"].items():
         if subframes[c] != numbers:
             failures.append(f"carrier {c} subframe numbers {subframes[c]}, expected {numbers}")
@@ -152,7 +152,7 @@ def main():
     print(f"derotation: max abs error {max_err:.2f} LSB, worst margin to bound {-worst_excess:.2f} LSB, "
           f"snr {snr:.1f} dB")
     print(f"overrun {dict(counts['overrun'])} underrun {dict(counts['underrun'])} sf_bad {sf_bad}")
-    print(f"phase C: overrun {dict(late_counts['overrun'])} underrun {dict(late_counts['underrun'])}")
+    print(f"from phase C on: overrun {dict(late_counts['overrun'])} underrun {dict(late_counts['underrun'])}")
     for line in failures[:30]:
         print(line)
     if failures:

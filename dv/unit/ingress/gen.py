@@ -237,6 +237,24 @@ def main():
     data[1, tc1_times] = ((sc1.x.imag.astype(np.int64) & 0xFFFF) << 16) | (sc1.x.real.astype(np.int64) & 0xFFFF)
     user[1, tc1_times] = [sc1.tuser(i) for i in range(sc1.length)]
 
+    # phase E, carrier 1 at half rate: the first marker comes too soon after the enable to
+    # keep its window, and the second comes early. Its window starts at that marker, with no
+    # window before it, and is bad from its start. The stream stops before the window after it.
+    early_gap = 20000
+    se1 = Stream(rng, 100 + early_gap + cfgs[1]["toff"] + SF, {100: 600, 100 + early_gap: 601})
+    te1 = t2 + 2000
+    te1_times = te1 + 20 + 2 * np.arange(se1.length, dtype=np.int64)
+    t3 = int(te1_times[-1])
+    grow = t3 + 30000 - enable.shape[1]
+    if grow > 0:
+        ready = np.pad(ready, (0, grow), constant_values=1)
+        enable, valid, data, user = (np.pad(a, ((0, 0), (0, grow))) for a in (enable, valid, data, user))
+    length = max(length, t3 + 30000)
+    enable[1, te1:t3 + 5] = 1
+    valid[1, te1_times] = 1
+    data[1, te1_times] = ((se1.x.imag.astype(np.int64) & 0xFFFF) << 16) | (se1.x.real.astype(np.int64) & 0xFFFF)
+    user[1, te1_times] = [se1.tuser(i) for i in range(se1.length)]
+
     # reset while the last symbols of phase A are streaming, then a sample on
     # carrier 2 in the first cycle after reset
     last_done = 0
@@ -311,18 +329,21 @@ def main():
     for c, number, stream, stream_times in overrun_streams:
         add(stream, c, cfgs[c], lambda n, s, first=number: overrun_status(n, s, first), stream_times)
     add(sc1, 1, cfgs[1], lambda n, s: "good", tc1_times)
+    add(se1, 1, cfgs[1], lambda n, s: "bad", te1_times)
 
     events = {
-        "sf_bad": [[2, 100], [3, 500], [3, 501], [0, 900], [1, 910], [3, 930]],
+        "sf_bad": [[2, 100], [3, 500], [3, 501], [0, 900], [1, 910], [3, 930], [1, 601]],
         "overrun_exact": {"1": 0, "2": 1, "3": 0},
         "overrun_min": {"0": 1},
         "underrun_exact": {"0": 0, "1": 0, "2": 0, "3": 2},
-        # the exact counts hold before phase C, which adds overruns on carriers 1 and 3 only
+        # the exact counts hold before phase C; later phases add overruns on carriers 1 and 3
+        # and the early marker of carrier 1
         "exact_until": phase_c,
         "overrun_after": {"1": 1, "3": 1},
+        "underrun_after": {"1": 1},
         "subframes": {
             "0": [5, 6, 900, 901],
-            "1": [1022, 1023, 7, 300, 910, 911, 400],
+            "1": [1022, 1023, 7, 300, 910, 911, 400, 600, 601],
             "2": [100, 102],
             "3": [500, 501, 502, 930, 931],
         },
