@@ -168,6 +168,12 @@ def main():
     jobs.append(Job(11, 2, 2, 1056, k_minus=1024, c=3, c_minus=1, e_list=[3000, 3000, 3002],
                     table=2))
     jobs.append(Job(12, 4, 0, 64, k_minus=56, c=2, c_minus=1, e_list=[300, 300], table=2))
+    # killed as soon as it is accepted, while it still waits behind the job before it
+    jobs.append(Job(13, 6, 1, 6144, e_list=[6 * 3000], table=2))
+    jobs.append(Job(49, 2, 0, 1056, e_list=[3000], kill_at=0, table=2))
+    # killed while its full block waits behind the slow drain of the job before it (kill_at -4)
+    jobs.append(Job(14, 2, 2, 6144, e_list=[2 * 4000], stall=1, table=2))
+    jobs.append(Job(50, 2, 0, 40, e_list=[200], kill_at=-4, stall=1, table=2))
 
     with open(out / "rrec_jobs.txt", "w") as fj, open(out / "rrec_llr.txt", "w") as fl, \
             open(out / "rrec_expect.txt", "w") as fe:

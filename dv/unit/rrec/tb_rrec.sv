@@ -453,7 +453,7 @@ module tb_rrec;
       job.seg.n_small = C_W'(job_n_small[j]);
       killed_slot[job_slot[j]] = 1'b0;
       if (job_kill_at[j] == -1 && job_inject[j] == 0) expected_blocks += job_c[j];
-      if (job_kill_at[j] == -2) killed_slot[job_slot[j]] = 1'b1;
+      if (job_kill_at[j] == -2 || job_kill_at[j] == -4) killed_slot[job_slot[j]] = 1'b1;
       if (job_kill_at[j] == -3) begin
         killed_slot[job_slot[j]] = 1'b1;
         other_kill_job = j;
@@ -526,6 +526,14 @@ module tb_rrec;
         end
       end
       llr_valid <= 1'b0;
+      if (job_kill_at[j] == -4) begin
+        // kill once the block is full and waits for the drain of the job before it
+        repeat (30) @(posedge i_clk);
+        kill_req <= 1'b1;
+        kill_req_slot <= SLOT_W'(job_slot[j]);
+        @(posedge i_clk);
+        kill_req <= 1'b0;
+      end
       if (job_kill_at[j] == -2) begin
         // kill once the first block of the job is on the output
         while (!(stg_valid && stg_hdr.slot == SLOT_W'(job_slot[j]))) @(posedge i_clk);
