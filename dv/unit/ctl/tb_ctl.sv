@@ -1157,6 +1157,7 @@ module tb_ctl;
     test_encode_illegal();
     test_encode_kill();
     test_handshake_stalls();
+    test_event_collisions();
 
     check_statistics();
     $display("job field checks %0d, statistics checked after %0d tests", field_checks, stat_tests);
@@ -1872,6 +1873,90 @@ module tb_ctl;
     enc_cycles = 200;
     repeat (50) @(posedge i_clk);
     if (!idle) fail("slots left occupied");
+  endtask
+
+  // subframe events and aborts swept across the admission and dispatch pipelines, one cycle
+  // apart: an event in the cycle an admission ends holds it, a dispatch meets an encode job at
+  // the record port, and an abort lands between the choice of a subframe and of its job; then
+  // an abort of a job held at the hand-over, and rejections behind a full completion ring
+  task automatic test_event_collisions();
+    int slot;
+    int done;
+    $display("[%0d] event collisions", cycle);
+    reset_dut(4, 4);
+    done = 0;
+    for (int d = 0; d < 8; d++) begin
+      post(good(1700 + d, d % 4, 300 + d, far_deadline()), ST_OK);
+      while (acquires != d + 1) @(posedge i_clk);
+      repeat (10) @(posedge i_clk);
+      post(enc_desc(1750 + d, (d + 1) % 4, far_deadline()), ST_OK);
+      @(negedge i_clk);
+      while (!seg_rsp_valid) @(negedge i_clk);
+      repeat (d) @(negedge i_clk);
+      sf.carrier = 2'(d % 4);
+      sf.subframe = 10'(300 + d);
+      sf.bad = 1'b0;
+      sf_valid = 1'b1;
+      @(negedge i_clk);
+      sf_valid = 1'b0;
+      done += 2;
+      wait_completed(done, 5000);
+    end
+    if (enc_order.size() != 8) fail($sformatf("%0d of 8 encode jobs encoded", enc_order.size()));
+    if (fe_order.size() != 8) fail($sformatf("%0d of 8 decode jobs dispatched", fe_order.size()));
+
+    for (int d = 0; d < 8; d++) begin
+      post(good(1800 + d, 1, 400 + d, far_deadline()), ST_ABORTED);
+      while (acquires != 9 + d) @(posedge i_clk);
+      repeat (10) @(posedge i_clk);
+      slot = -1;
+      for (int s = 0; s < 64; s++) if (dut.occ_r[s]) slot = s;
+      if (slot < 0) fail("admitted job holds no slot");
+      @(negedge i_clk);
+      sf.carrier = 2'd1;
+      sf.subframe = 10'(400 + d);
+      sf.bad = 1'b0;
+      sf_valid = 1'b1;
+      @(negedge i_clk);
+      sf_valid = 1'b0;
+      repeat (d) @(negedge i_clk);
+      car_abort[1] = 1'b1;
+      @(negedge i_clk);
+      car_abort[1] = 1'b0;
+      done++;
+      wait_completed(done, 5000);
+    end
+    repeat (50) @(posedge i_clk);
+    if (!idle || slots_used != 0) fail("slots left occupied");
+
+    // an abort waits while its job is handed to a front end that is not ready
+    reset_dut(4, 4);
+    run_cycles = 3000;
+    fe_ready_en <= 1'b0;
+    post(good(1870, 2, 500, far_deadline()), ST_ABORTED);
+    while (acquires != 1) @(posedge i_clk);
+    repeat (10) @(posedge i_clk);
+    subframe_ready(2, 500);
+    repeat (50) @(posedge i_clk);
+    car_abort[2] <= 1'b1;
+    @(posedge i_clk);
+    car_abort[2] <= 1'b0;
+    repeat (50) @(posedge i_clk);
+    fe_ready_en <= 1'b1;
+    wait_completed(1, 5000);
+    run_cycles = 100;
+
+    // rejections wait while the completion queue is full
+    reset_dut(2, 5);
+    consume_en <= 1'b0;
+    for (int j = 0; j < 16; j++) begin
+      post(make_desc(0, 0, 0, 0, 1880 + j, 7, 0, 10, 5, 3, 1000, far_deadline(), 40'h1000),
+           ST_ILLEGAL);
+    end
+    repeat (2000) @(posedge i_clk);
+    if (cpl_prod != 13'd4) fail($sformatf("CPL_PROD %0d with a full ring of 4", cpl_prod));
+    consume_en <= 1'b1;
+    wait_completed(16, 5000);
   endtask
 
 endmodule
