@@ -103,12 +103,12 @@ Measured accuracy
      - 8.7e-4
      - ``make unit T=chest_zc``
    * - mh_eq output against the NumPy MMSE reference
-     - 1.5 LSB + 2^-14 of the value
+     - 1.5 LSB + 2^-14 of the value, exactly 0 where D = 0
      - 0.97 LSB
      - ``make unit T=eq``
    * - ``h`` against the NumPy model of the estimator
-     - 4 + 0.002 of the value, in ``h`` LSB
-     - 3.9
+     - 4 + 0.002 of the element magnitude, in ``h`` LSB
+     - 6.3
      - ``make unit T=chest``
    * - symbol ``mu`` against the NumPy reference
      - 3 LSB
