@@ -159,8 +159,9 @@ taken while other builds shared the cores, so their run times say little.
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
 | Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (128 drawn, 21 chosen): 129 caught by their test, 11 proved equivalent (4 with eqy, 7 with Yosys induction), 9 surviving: 2 waived (bus arbitration order) and 7 equivalent by reading but not proved, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
-| Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 98.6 % of lines or more and 96.4 % of branches or more, all 80 cover points hit (one run, on the design before the decoder input memory moved onto macros and before the mh_crc tail fix; about an hour at three tests at a time on a loaded machine, so outside CI) | `make coverage` |
+| Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit (one run on the design before the last mh_idft, mh_ctl and mh_rrec changes; about an hour at two tests at a time on a loaded machine, so outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +83 ps with 411,118 cells, 41,649 flip-flops and 40 macros; mh_rrec +298 ps, the least margin after mh_idft; the mh_ctl row predates its round-robin completion builder; table in `syn/README.rst` | `make synth UNIT=<module>` |
+| Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +131 ps (mh_eq into mh_idft), no failing endpoint; 1,400,021 cells, 155,370 flip-flops, 479 macros, 630,199 µm²; 28 minutes and 4.9 GB in OpenSTA | `make synth-whole` |
 | Layout of mh_bus, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells, no DRC violation | `make pnr UNIT=mh_bus` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | mh_ctl, mh_crc, mh_bus and mh_harq pass; the mh_rrec unit test passes on its netlist and its reset check passed when run by hand, not yet through `make gls` | `make gls UNIT=<module>` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
@@ -168,8 +169,8 @@ taken while other builds shared the cores, so their run times say little.
 ## Known issues
 
 Release 1.0 is not claimed: the open items below include a failing case on a
-recovery bound, the whole design has no timing figure, and only mh_bus has a
-routed layout.
+recovery bound, the whole design is timed only before placement, and only
+mh_bus has a routed layout.
 
 - `abort_retx_combined` fails. A RETX job of three code blocks, aborted as
   soon as the write-back of its first block is complete, completes ABORTED
@@ -177,12 +178,17 @@ routed layout.
   4,000-cycle bound and about as late as without the abort.
   `abort_retx_partial` (the abort during the first block's combine pass)
   passes in 698 cycles with RETX clear. The cause has not been found.
-- The whole design has not been timed. A flat synthesis of `mh_bdm` does not
-  finish, and `make synth-whole` (the unit netlists linked under the glue in
-  OpenSTA) WHOLE_PLACEHOLDER
-- Only `mh_bus` has a routed layout. LAYOUT_PLACEHOLDER Units above about
-  40,000 cells (mh_fft, mh_chest, mh_idft, mh_demap, mh_tdec, mh_enc, mh_ctl,
-  mh_eq, mh_rrec, mh_regs) have no layout.
+- The whole design is timed before placement only, from the fourteen unit
+  netlists linked under the glue in OpenSTA, because a flat synthesis of
+  `mh_bdm` does not finish. The netlist of mh_ctl used there predates the
+  round-robin order of its completion builder.
+- Only `mh_bus` has a routed layout. A second run of mh_crc (about 20,000
+  cells) was in detailed routing when this was written, after its first run
+  was ended by the out-of-memory killer; mh_harq, mh_ingress, mh_eq, mh_rrec
+  and mh_regs are queued behind it and not run. Units above about 60,000
+  cells (mh_fft, mh_chest, mh_idft, mh_demap, mh_tdec, mh_enc, mh_ctl) are not
+  laid out, because on this machine such a layout needs about 18 GB and well
+  over an hour of routing (`syn/README.rst`, Layout).
 - The synthesized netlist does not run a top-level test: the linked design of
   about 1.2 million cells would need about 25 GB and three hours to build in
   Verilator (`syn/README.rst`). `make gls-top` (one unit's netlist inside the
@@ -199,7 +205,13 @@ routed layout.
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
   builder now serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
-- COVERAGE_PLACEHOLDER
+- Coverage was last measured on the design before the last changes of
+  mh_idft, mh_ctl and mh_rrec. Six lines and seven branches in mh_crc,
+  mh_harq_comb, mh_tdec, mh_tdec_input and mh_idft are not reached by any test;
+  each is listed with the stimulus that would reach it in
+  `dv/cover/README.rst`, and some may be unreachable, which is not shown. One
+  exclusion in mh_rrec (a drain order that needs two queued blocks) rests on
+  reasoning only.
 - 9 of the 149 mutant rows survive. Rows 39 and 154 concern the bus
   arbitration order, which the specification leaves open, and are the two
   waived rows. Rows 72, 90, 96, 107, 109, 147 and 155 are equivalent by
@@ -243,6 +255,6 @@ routed layout.
 - The withdrawal of a job offer to mh_chest and mh_rrec on its kill (the fix
   found by seed 48) is covered by `random_48` and an assertion; the mh_ctl
   unit test has no case that withdraws such an offer.
-- `.ci/run` took CI_PLACEHOLDER, so `make test` alone takes longer than the ten
-  minutes aimed at, and on two cores the whole run would take well over an
-  hour.
+- `.ci/run` took 32 minutes at its last full run on eight cores shared with
+  other jobs, so `make test` alone takes longer than the ten minutes aimed at,
+  and on two cores the whole run would take well over an hour.
