@@ -226,3 +226,8 @@ names the test or run that covers each case, or says that none does yet.
      - minor
      - Not a design fault. The job's deadline lay 20,000 cycles after its post, and the abort of its carrier came about 6,100 cycles after the post, so the job was in its slot with its deadline not yet passed and the abort ended it as ABORTED. The 6,464 cycles were counted from the post. The generator kept the LATE expectation of a job that waits for its deadline on the aborted carrier, because the post of a descriptor can wait behind earlier ones. It now plans no such job posted in the two subframes up to the abort, as for encode and busy jobs.
      - ``make top T=random_50``
+   * - C15
+     - A RETX job aborted just after its first code block had been combined and written back completes ABORTED with RETX set, but 11,392 cycles after the abort, above the 4,000-cycle bound and about as late as without the abort.
+     - serious
+     - The kill reached mh_tdec in the cycle in which it started the killed job's next block. The input buffer marks a block killed one cycle after the kill, and the decoder compared the kill only with the header of a running block, so the block was started and decoded to the end. mh_crc then took its beats as the start of a new job and held the slot busy until the next job's beats reached it. A kill in the start cycle now releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. Before the fix, a kill there was compared with the previous block's header. mh_crc is unchanged and still holds a slot busy if a block of a killed job reaches it after the kill.
+     - ``make top T=abort_retx_combined`` (recovery 698 cycles), assertion ``a_kill_stops_block`` in ``mh_tdec``, ``make unit T=tdec``

@@ -243,7 +243,9 @@ module mh_tdec
   logic      [       2:0] es_open_r;
   logic                   stop_pass;
   logic                   all_done;
+  logic      [SLOT_W-1:0] blk_slot;
   logic                   kill_hit;
+  logic                   setup_killed;
   logic                   timeout;
   logic                   abort;
   logic                   out_active_r;
@@ -303,7 +305,9 @@ module mh_tdec
       (state_r == S_RUN);
   assign stop_pass = (state_r == S_RUN) && es_done && es_pass;
   assign all_done = (state_r == S_RUN) && last_done_r && (es_open_r == '0) && !es_done;
-  assign kill_hit = i_kill_valid && (state_r != S_IDLE) && (hdr_r.slot == i_kill_slot);
+  // hdr_r is loaded at the end of S_QPP, so until then the block's slot is read from its buffer
+  assign blk_slot = (state_r == S_QPP) ? in_hdr[setup_buf_r].slot : hdr_r.slot;
+  assign kill_hit = i_kill_valid && (state_r != S_IDLE) && (blk_slot == i_kill_slot);
   assign timeout = (state_r == S_RUN || state_r == S_END) && (watchdog_r >= watchdog_limit_r);
   assign abort = kill_hit || timeout || ((state_r == S_RUN) && parity_error);
   assign flush = abort || stop_pass || all_done;
@@ -330,9 +334,13 @@ module mh_tdec
   end
 
   // block state
-  assign setup_take = (state_r == S_QPP) || ((state_r == S_IDLE) && setup_valid && in_killed[in_dec_buf]);
+  // A kill in the cycle a block is set up marks its buffer one cycle late, so the kill itself
+  // must also keep the block from starting.
+  assign setup_killed = in_killed[in_dec_buf] ||
+      (i_kill_valid && (in_hdr[in_dec_buf].slot == i_kill_slot));
+  assign setup_take = (state_r == S_QPP) || ((state_r == S_IDLE) && setup_valid && setup_killed);
   assign out_req = (state_r == S_END) && !out_active_r && !kill_hit && !timeout;
-  assign in_release = ((state_r == S_IDLE) && setup_valid && in_killed[in_dec_buf]) ||
+  assign in_release = ((state_r == S_IDLE) && setup_valid && setup_killed) ||
       ((state_r != S_IDLE) && abort) || out_req;
 
   always_ff @(posedge i_clk) begin
@@ -346,7 +354,7 @@ module mh_tdec
         state_r <= S_IDLE;
       end else begin
         case (state_r)
-          S_IDLE:  if (setup_valid && !in_killed[in_dec_buf]) state_r <= S_QPP;
+          S_IDLE:  if (setup_valid && !setup_killed) state_r <= S_QPP;
           S_QPP:   state_r <= S_RUN;
           S_RUN:   if (stop_pass || all_done) state_r <= S_END;
           S_END:   if (out_req) state_r <= S_IDLE;
@@ -429,6 +437,9 @@ module mh_tdec
       state_r == S_IDLE |-> setup_buf_r == in_dec_buf);
   a_checks_balanced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) es_open_r <= 3'(N_SLOTS));
+  a_kill_stops_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kill_valid |=> !((state_r != S_IDLE) && (blk_slot == $past(i_kill_slot))));
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_release |-> in_full[in_dec_buf]);
 `endif
