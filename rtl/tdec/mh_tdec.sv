@@ -439,7 +439,9 @@ module mh_tdec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) es_open_r <= 3'(N_SLOTS));
   a_kill_stops_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kill_valid |=> !((state_r != S_IDLE) && (blk_slot == $past(i_kill_slot))));
+      i_kill_valid |=> !((state_r != S_IDLE) && (blk_slot == $past(
+      i_kill_slot
+  ))));
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_release |-> in_full[in_dec_buf]);
 `endif
