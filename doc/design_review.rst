@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C14 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C15 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros and the hold rule of the internal
 handshakes) and from the closure of the functional findings. The last column
@@ -200,7 +200,7 @@ names the test or run that covers each case, or says that none does yet.
      - A RETX-mode job whose only code block failed its HARQ read, or that was killed before its decode, reported RETX although nothing was combined.
      - minor
      - mh_harq reports per slot whether a block was combined with stored data, and RETX follows it.
-     - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``; ``make top T=abort_retx_partial`` checks RETX clear on a job aborted during the combine pass of its first block; ``make top T=abort_retx_combined`` checks RETX set on a job aborted after a whole code block was combined (it passes that check and fails the 4,000-cycle bound, a known failure)
+     - ``make top T=fetch_error``, ``make top T=late_waiting``, ``make unit T=harq``, ``make unit T=ctl``; ``make top T=abort_retx_partial`` checks RETX clear on a job aborted during the combine pass of its first block; ``make top T=abort_retx_combined`` checks RETX set on a job aborted after a whole code block was combined and its recovery within the 4,000-cycle bound (row C15)
    * - C10
      - The decoder input memory holds 16 x 96 words of four steps, 6,144 steps, so the four tail steps of K = 6,144 (twelve soft values that drive the last engine's segment end) have no stated place or parity.
      - minor

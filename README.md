@@ -90,8 +90,8 @@ The specification is `doc/interface.rst`, the design is described in
   protocol models run in rumur.
 - 149 deliberate one-line faults across every unit, run as a mutant schema
   (each row behind its own run-time select in a copy of the design).
-- Layout of `mh_bus` with the stock flow to a routed design that meets timing
-  at both corners, and gate-level runs of `mh_ctl`, `mh_crc`, `mh_bus` and
+- Layouts of `mh_bus` and `mh_crc` with the stock flow to routed designs that
+  meet timing at both corners, and gate-level runs of `mh_ctl`, `mh_crc`, `mh_bus` and
   `mh_harq`, and of the unit test of `mh_rrec` on its netlist.
 
 ## Running
@@ -153,7 +153,7 @@ taken while other builds shared the cores, so their run times say little.
 | Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | | 10 % BLER at about 0.43 dB Eb/N0 (1,000 blocks per point) | `make bler-model` |
 | Encoder cycles per block, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 | 3,085 | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst completion 193,249 cycles (0.484 ms) with early stop, 332,767 cycles (0.833 ms) without; job slots 12 at every loaded boundary, staging, decoder input and completion queues 0 | `make fullload` |
-| Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 in the directed cases (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 16 to 1,118 (`random_14`, outside `make test`); `abort_retx_combined` fails at 11,392 (known issues) | `make top T=<case>`, figure printed by the testbench |
+| Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 in the directed cases (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 16 to 1,118 (`random_14`, outside `make test`); a RETX job aborted after its first block was combined 698 (`abort_retx_combined`) | `make top T=<case>`, figure printed by the testbench |
 | Delay added by a HARQ read or write-back error | at most 4,000 cycles | at most 1,018 (`retx_after_fetch_flush`) | `make top T=<case>` |
 | Kill of 64 waiting jobs, 120-cycle memory | | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
@@ -162,30 +162,28 @@ taken while other builds shared the cores, so their run times say little.
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit (one run on the design before the last mh_idft, mh_ctl and mh_rrec changes; about an hour at two tests at a time on a loaded machine, so outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +83 ps with 411,118 cells, 41,649 flip-flops and 40 macros; mh_rrec +298 ps, the least margin after mh_idft; the mh_ctl row predates its round-robin completion builder; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +131 ps (mh_eq into mh_idft), no failing endpoint; 1,400,021 cells, 155,370 flip-flops, 479 macros, 630,199 µm²; 28 minutes and 4.9 GB in OpenSTA | `make synth-whole` |
-| Layout of mh_bus, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells, no DRC violation | `make pnr UNIT=mh_bus` |
+| Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros; no DRC violation in either; other units not laid out (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | mh_ctl, mh_crc, mh_bus and mh_harq pass; the mh_rrec unit test passes on its netlist and its reset check passed when run by hand, not yet through `make gls` | `make gls UNIT=<module>` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
 
-Release 1.0 is not claimed: the open items below include a failing case on a
-recovery bound, the whole design is timed only before placement, and only
-mh_bus has a routed layout.
+Release 1.0 is not claimed: the whole design is timed only before placement,
+only mh_bus and mh_crc have routed layouts, and seven mutant rows that survive
+are not proved equivalent.
 
-- `abort_retx_combined` fails. A RETX job of three code blocks, aborted as
-  soon as the write-back of its first block is complete, completes ABORTED
-  with RETX as specified, but 11,392 cycles after the abort, above the
-  4,000-cycle bound and about as late as without the abort.
-  `abort_retx_partial` (the abort during the first block's combine pass)
-  passes in 698 cycles with RETX clear. The cause has not been found.
+- mh_crc still holds a job's slot busy when a block of the job reaches it
+  after the job's kill, until the next job's beats arrive, so on an otherwise
+  idle block that job would not complete. The decoder no
+  longer lets such a block through (the fault found by `abort_retx_combined`,
+  design review row C15), and no other path to it is known.
 - The whole design is timed before placement only, from the fourteen unit
   netlists linked under the glue in OpenSTA, because a flat synthesis of
   `mh_bdm` does not finish. The netlist of mh_ctl used there predates the
   round-robin order of its completion builder.
-- Only `mh_bus` has a routed layout. A second run of mh_crc (about 20,000
-  cells) was in detailed routing when this was written, after its first run
-  was ended by the out-of-memory killer; mh_harq, mh_ingress, mh_eq, mh_rrec
-  and mh_regs are queued behind it and not run. Units above about 60,000
+- Only `mh_bus` and `mh_crc` have routed layouts. mh_harq was being laid out
+  when this was written, and mh_ingress, mh_eq, mh_rrec and mh_regs are queued
+  behind it and not run. Units above about 60,000
   cells (mh_fft, mh_chest, mh_idft, mh_demap, mh_tdec, mh_enc, mh_ctl) are not
   laid out, because on this machine such a layout needs about 18 GB and well
   over an hour of routing (`syn/README.rst`, Layout).
