@@ -1155,18 +1155,28 @@ def run_single(row, record):
 
 # ---------------------------------------------------------------- equivalence
 
-def eqy(args):
-    """Prove a surviving row equivalent to the design with eqy, on the module that holds it."""
-    row = next(row for row in read_table() if row["id"] == args.id)
-    work = ROOT / "build" / "eqy" / row["id"]
+def faulty_copy(row_id, kind):
+    """The row, its work folder under build/<kind> and the faulty copy of its file, or None when
+    the row's line is gone."""
+    row = next(row for row in read_table() if row["id"] == row_id)
+    work = ROOT / "build" / kind / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     lines = apply_row((ROOT / row["file"]).read_text().splitlines(keepends=True), row)
     if lines is None:
         print(f"{row['id']}: line gone since the draw")
-        return 1
+        return None
     gate_file = work / pathlib.Path(row["file"]).name
     gate_file.write_text("".join(lines))
+    return row, work, gate_file
+
+
+def eqy(args):
+    """Prove a surviving row equivalent to the design with eqy, on the module that holds it."""
+    copy = faulty_copy(args.id, "eqy")
+    if copy is None:
+        return 1
+    row, work, gate_file = copy
     sources = file_list("rtl/mh.f")
     gold = [str(ROOT / name) for name in sources]
     gate = [str(gate_file) if name == row["file"] else str(ROOT / name) for name in sources]
@@ -1199,16 +1209,10 @@ FORWARD_ONLY = " ".join(f"-fwonly ${cell}" for cell in (
 def induct(args):
     """Prove a surviving row equivalent with yosys' own equivalence passes on the module that
     holds it: structural matching, then SAT over each cone and induction over args.seq cycles."""
-    row = next(row for row in read_table() if row["id"] == args.id)
-    work = ROOT / "build" / "induct" / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    lines = apply_row((ROOT / row["file"]).read_text().splitlines(keepends=True), row)
-    if lines is None:
-        print(f"{row['id']}: line gone since the draw")
+    copy = faulty_copy(args.id, "induct")
+    if copy is None:
         return 1
-    gate_file = work / pathlib.Path(row["file"]).name
-    gate_file.write_text("".join(lines))
+    row, work, gate_file = copy
     sources = file_list("rtl/mh.f")
     # a domain wrapper of dv/mutants_proofs/<id>_domain.sv, when there is one, is the top on both
     # sides: it maps any input onto the inputs that the module's neighbours can send
