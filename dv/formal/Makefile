@@ -15,8 +15,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
   ctl_bound_broken ctl_release_broken ctl_cpl_step ctl_write_broken sim sim_bus sim_harq_table lint clean
 
-all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken ctl_release_broken
+all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_cpl_step ctl_write_broken ctl_enc ctl_lock \
+  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -31,9 +31,9 @@ ctl_fetch:
 ctl_cpl:
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby prove progress cover
 
-# the writer step bound; undecided within 30 minutes, so it is not part of all
+# the writer step bound at two and 4,096 ring entries, its five-cycle form, and its covers
 ctl_cpl_step:
-	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl mh_ctl_cpl.sby step
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_cpl_step mh_ctl_cpl_step.sby prove large tight cover
 
 # a two-entry completion ring, the smallest the specification allows
 ctl_cpl_ring2:
@@ -93,20 +93,19 @@ ctl_release_broken: $(LOCK_PKG)
 	grep -q "failed assertion .*mh_ctl_bound_formal.sv:$$(grep -n 'assert (p_release_bound)' mh_ctl_bound_formal.sv | cut -d: -f1)\." \
 	  $(BROKEN)/release/mh_ctl_bound_release_bmc/logfile.txt
 
-# the writer never issues a completion again after an error response; not part of all, because
-# the bounded check did not reach a counterexample within 12 steps and 10 minutes
+# the writer never issues a completion again after an error response
 ctl_write_broken:
 	@mkdir -p $(BROKEN)/write
 	sed 's/if ((state_r\[e\] == E_WAIT) && has_room\[e\])/if ((state_r[e] == E_WAIT) \&\& has_room[e] \&\& !retried_r[e])/' \
 	  $(RTL)/ctl/mh_ctl_cpl.sv > $(BROKEN)/write/mh_ctl_cpl.sv
 	! cmp -s $(RTL)/ctl/mh_ctl_cpl.sv $(BROKEN)/write/mh_ctl_cpl.sv
 	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl_cpl\.sv$$#$(BROKEN)/write/mh_ctl_cpl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ctl_cpl_formal.sv#$(CURDIR)/mh_ctl_cpl_formal.sv#' \
-	  mh_ctl_cpl.sby > $(BROKEN)/write/mh_ctl_cpl_broken.sby
-	grep -q 'broken/write/mh_ctl_cpl.sv' $(BROKEN)/write/mh_ctl_cpl_broken.sby
-	$(SBY) -f --prefix $(BROKEN)/write/mh_ctl_cpl $(BROKEN)/write/mh_ctl_cpl_broken.sby step_bmc; \
+	  -e 's#^mh_ctl_cpl_step_formal.sv#$(CURDIR)/mh_ctl_cpl_step_formal.sv#' \
+	  mh_ctl_cpl_step.sby > $(BROKEN)/write/mh_ctl_cpl_step_broken.sby
+	grep -q 'broken/write/mh_ctl_cpl.sv' $(BROKEN)/write/mh_ctl_cpl_step_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/write/mh_ctl_cpl_step $(BROKEN)/write/mh_ctl_cpl_step_broken.sby bmc; \
 	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_write_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
-	grep -q "failed assertion .*mh_ctl_cpl_formal.sv:$$(grep -n 'assert (p_write_step)' mh_ctl_cpl_formal.sv | cut -d: -f1)\." \
+	grep -q "failed assertion .*mh_ctl_cpl_step_formal.sv:$$(grep -n 'assert (p_write_step)' mh_ctl_cpl_step_formal.sv | cut -d: -f1)\." \
 	  $(BROKEN)/write/mh_ctl_cpl_step_bmc/logfile.txt
 
 # two job slots and four processes for the lock and bound proofs
@@ -166,6 +165,9 @@ lint:
 	  --top-module mh_ctl_cpl_formal
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
 	  $(RTL)/ctl/mh_ctl_enc.sv mh_ctl_enc_formal.sv --top-module mh_ctl_enc_formal
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
+	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_step_formal.sv \
+	  --top-module mh_ctl_cpl_step_formal
 
 clean:
 	rm -rf $(BUILD)

@@ -2,8 +2,6 @@
 prove
 ring2
 progress
-step
-step_bmc
 cover
 
 [options]
@@ -13,10 +11,6 @@ ring2: mode bmc
 ring2: depth 12
 progress: mode prove
 progress: depth 12
-step: mode prove
-step: depth 20
-step_bmc: mode bmc
-step_bmc: depth 30
 cover: mode cover
 cover: depth 16
 
@@ -25,16 +19,12 @@ prove: smtbmc bitwuzla
 ring2: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 cover: smtbmc bitwuzla
-step: smtbmc bitwuzla
-step_bmc: abc bmc3
 
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS -D RING_N=2 mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ctl_cpl.sv mh_ctl_cpl_formal.sv --top mh_ctl_cpl_formal
 ring2: read_slang -D FORMAL -D SYNTHESIS -D RING_N=1 -D NO_HELPERS mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ctl_cpl.sv mh_ctl_cpl_formal.sv --top mh_ctl_cpl_formal
 cover: read_slang -D FORMAL -D SYNTHESIS -D RING_N=2 mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ctl_cpl.sv mh_ctl_cpl_formal.sv --top mh_ctl_cpl_formal
 progress: read_slang -D FORMAL -D SYNTHESIS -D RING_N=2 -D PROGRESS mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ctl_cpl.sv mh_ctl_cpl_formal.sv --top mh_ctl_cpl_formal
-step: read_slang -D FORMAL -D SYNTHESIS -D RING_N=2 -D STEP mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ctl_cpl.sv mh_ctl_cpl_formal.sv --top mh_ctl_cpl_formal
-step_bmc: read_slang -D FORMAL -D SYNTHESIS -D RING_N=2 -D STEP -D NO_HELPERS mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ctl_cpl.sv mh_ctl_cpl_formal.sv --top mh_ctl_cpl_formal
 prep -top mh_ctl_cpl_formal
 
 [files]

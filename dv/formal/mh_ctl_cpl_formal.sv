@@ -321,68 +321,6 @@ module mh_ctl_cpl_formal
   end
 `endif
 
-`ifdef STEP
-  // a bus that takes each beat and answers each write within STEP_BUS cycles, OKAY or not
-  localparam int STEP_BUS = 2;
-
-  logic [3:0] aw_wait_r;
-  logic [3:0] w_wait_r;
-  logic [3:0] b_wait_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_wait_r <= '0;
-      w_wait_r <= '0;
-      b_wait_r <= '0;
-    end else begin
-      aw_wait_r <= (o_aw_valid && !i_aw_ready) ? aw_wait_r + 1'b1 : '0;
-      w_wait_r <= (o_w_valid && !i_w_ready) ? w_wait_r + 1'b1 : '0;
-      b_wait_r <= ((b_count_r != '0) && !i_b_valid) ? b_wait_r + 1'b1 : '0;
-    end
-  end
-
-  always_comb begin
-    if (32'(aw_wait_r) >= STEP_BUS) assume (i_aw_ready);
-    if (32'(w_wait_r) >= STEP_BUS) assume (i_w_ready);
-    if (32'(b_wait_r) >= STEP_BUS) assume (i_b_valid);
-  end
-`endif
-
-  // cycles since the last publish or error response while a completion is offered or held, not
-  // counting bus waits, a full ring and a halt
-  localparam int WRITE_STEP = 8;
-
-  logic step_held;
-  logic step_event;
-  logic step_wait;
-  logic [7:0] step_age_r;
-
-  always_comb begin
-    step_held = i_cpl_valid;
-    for (int e = 0; e < N_OUT; e++) if (dut.state_r[e] != ENTRY_FREE) step_held = 1'b1;
-    step_event = o_written || (i_b_valid && (i_b_resp != RESP_OKAY));
-    step_wait = (o_aw_valid && !i_aw_ready) || (o_w_valid && !i_w_ready)
-        || (dut.bq_valid && !i_b_valid) || dut.halted_r || !dut.has_room[dut.head_r];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !step_held || step_event) step_age_r <= '0;
-    else if (!step_wait && (step_age_r != '1)) step_age_r <= step_age_r + 1'b1;
-  end
-
-  logic p_write_step;
-
-  assign p_write_step = 32'(step_age_r) <= WRITE_STEP;
-
-  // the response that halts the writer and the publish that fills the ring restart the count,
-  // and both conditions last until the count may run again
-  logic h_step;
-
-  always_comb begin
-    h_step = (!dut.halted_r && dut.has_room[dut.head_r]) || (step_age_r == '0);
-    for (int e = 0; e < N_OUT; e++) if ((dut.state_r[e] == 3'd4) && !dut.halted_r) h_step = 1'b0;
-  end
-
   // cycles since the oldest taken completion was last published
   localparam int AGE_W = $clog2(PROGRESS_BOUND + 1);
 
@@ -420,10 +358,6 @@ module mh_ctl_cpl_formal
 `ifdef PROGRESS
       assert (p_progress);
       assert (h_responsive);
-`endif
-`ifdef STEP
-      assert (h_step);
-      assert (p_write_step);
 `endif
       assert (p_w_entry);
       assert (p_w_room);
