@@ -661,10 +661,10 @@ Evidence
 ^^^^^^^^
 
 The deadline sweep, kill, unit-release and builder figures are proved for
-N = 2 (Formal proofs, section Results). The writer's 8-cycle step is not
-proved. It is asserted in every simulation (``a_write_step`` in
-``mh_ctl_cpl``), and its proof on a four-entry ring is undecided. The total is
-the sum of the stages. No proof counts the whole path of one job. The bounds that
+N = 2 (Formal proofs, section Results). The writer's 8-cycle step is proved on
+``mh_ctl_cpl`` alone for rings of 2 and 4,096 entries with no bound on the bus,
+and it is asserted in every simulation (``a_write_step`` in ``mh_ctl_cpl``).
+The total is the sum of the stages. No proof counts the whole path of one job. The bounds that
 the proofs assume of the other units are shown as follows.
 
 .. list-table::
@@ -687,7 +687,7 @@ the proofs assume of the other units are shown as follows.
      - no test or proof. ``mh_harq_table`` holds off a release only while its
        second pipeline stage holds an access or a mark arrives.
    * - A, W and B, bus
-     - 2 cycles each
+     - no bound (bus waits are not counted)
      - ``mh_bus`` is proved to return responses in the next cycle, but the
        arbitration and the memory latency have no bound of their own.
 

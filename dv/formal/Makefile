@@ -13,7 +13,8 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken ctl_release_broken ctl_cpl_step ctl_write_broken sim sim_bus sim_harq_table lint clean
+  ctl_bound_broken ctl_release_broken ctl_cpl_step ctl_write_broken sim sim_bus sim_harq_table \
+  sim_ctl_cpl_step lint clean
 
 all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_cpl_step ctl_write_broken ctl_enc ctl_lock \
   ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken
@@ -129,7 +130,7 @@ $(SLOTS4_PKG): $(RTL)/common/mh_pkg.sv
 	@grep -q 'N_JOB_SLOTS = 4;' $@ && grep -q 'SLOT_W = 2;' $@
 
 # concurrent forms of the properties under random stimulus
-sim: sim_bus sim_harq_table
+sim: sim_bus sim_harq_table sim_ctl_cpl_step
 
 sim_bus:
 	@mkdir -p $(BUILD)/sim_bus
@@ -149,6 +150,15 @@ sim_harq_table:
 	  || (tail -30 $(BUILD)/sim_harq_table/build.log; exit 1)
 	cd $(BUILD)/sim_harq_table && ./obj/Vtb_mh_harq_table_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
 	@grep -q "TEST PASSED" $(BUILD)/sim_harq_table/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/sim_harq_table/sim.log
+
+sim_ctl_cpl_step:
+	@mkdir -p $(BUILD)/sim_ctl_cpl_step
+	$(VERILATOR) $(VFLAGS) $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/common/mh_fifo.sv \
+	  $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_step_formal.sv tb_mh_ctl_cpl_step_formal.sv \
+	  --top-module tb_mh_ctl_cpl_step_formal -Mdir $(BUILD)/sim_ctl_cpl_step/obj \
+	  > $(BUILD)/sim_ctl_cpl_step/build.log 2>&1 || (tail -30 $(BUILD)/sim_ctl_cpl_step/build.log; exit 1)
+	cd $(BUILD)/sim_ctl_cpl_step && ./obj/Vtb_mh_ctl_cpl_step_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
+	@grep -q "TEST PASSED" $(BUILD)/sim_ctl_cpl_step/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/sim_ctl_cpl_step/sim.log
 
 # the concurrent forms of every wrapper must at least build
 lint:

@@ -84,7 +84,7 @@ module mh_ctl_cpl_step_formal
   logic [IDX_W-1:0] cons_r;
   logic [IDX_W-1:0] prod;
   logic [IDX_W-1:0] published;
-  logic [IDX_W:0] entries;
+  logic [  IDX_W:0] entries;
 
   assign prod = IDX_W'(o_cpl_prod);
   assign published = prod - cons_r;
