@@ -687,7 +687,7 @@ the proofs assume of the other units are shown as follows.
      - no test or proof. ``mh_harq_table`` holds off a release only while its
        second pipeline stage holds an access or a mark arrives.
    * - A, W and B, bus
-     - no bound (bus waits are not counted)
+     - none in the writer-step proof, which does not count bus waits
      - ``mh_bus`` is proved to return responses in the next cycle, but the
        arbitration and the memory latency have no bound of their own.
 
