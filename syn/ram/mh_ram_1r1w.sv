@@ -15,7 +15,6 @@ module mh_ram_1r1w #(
 );
 
   localparam int FLOP_MAX_BITS = 4096;
-  localparam int MAX_ROWS = 4;
   localparam int MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
   localparam int MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -23,12 +22,6 @@ module mh_ram_1r1w #(
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int WIDE_W = COLUMNS * MACRO_WIDTH;
-
-  // A deeper column would need a wide read multiplexer after the macros, so such an array is
-  // built on one-port macros in its unit instead.
-  if (WIDTH * DEPTH > FLOP_MAX_BITS && ROWS > MAX_ROWS) begin : g_too_deep
-    $error("mh_ram_1r1w: %0d words take over %0d register files a column", DEPTH, MAX_ROWS);
-  end
 
   if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];

@@ -3,12 +3,12 @@ module tb_views;
 
   localparam int CYCLES = 100_000;
   localparam int N_SP = 8;
-  localparam int N_RW = 8;
+  localparam int N_RW = 11;
   localparam int SP_WIDTH[N_SP] = '{36, 32, 96, 40, 40, 49, 300, 16};
   localparam int SP_DEPTH[N_SP] = '{776, 1200, 8400, 512, 256, 1537, 60, 200};
-  localparam int RW_WIDTH[N_RW] = '{257, 256, 288, 40, 144, 20, 256, 20};
-  localparam int RW_DEPTH[N_RW] = '{256, 64, 32, 512, 384, 100, 72, 100};
-  localparam bit RW_MASK[N_RW] = '{0, 0, 0, 0, 0, 0, 1, 1};
+  localparam int RW_WIDTH[N_RW] = '{257, 256, 288, 40, 144, 20, 256, 20, 72, 18, 32};
+  localparam int RW_DEPTH[N_RW] = '{256, 64, 32, 512, 384, 100, 72, 100, 768, 3072, 576};
+  localparam bit RW_MASK[N_RW] = '{0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 1};
 
   logic i_clk = 1'b0;
   int sp_checks[N_SP];
