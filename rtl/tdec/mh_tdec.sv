@@ -106,17 +106,17 @@ module mh_tdec
   );
 
   // block setup, overlapped with the decode of the previous block
-  state_e                  state_r;
-  logic                    setup_buf_r;
-  logic                    setup_valid;
-  logic                    setup_take;
-  logic      [  OFF_W-1:0] setup_m;
-  logic      [        2:0] setup_lg;
-  logic      [  WIN_W-1:0] setup_n_win;
-  qpp_addr_t               setup_pi0;
-  qpp_addr_t               setup_g0;
-  qpp_addr_t               setup_step;
-  sm_vec_t   [N_TYPES-1:0] setup_tail;
+  state_e                    state_r;
+  logic                      setup_buf_r;
+  logic                      setup_valid;
+  logic                      setup_take;
+  logic      [    OFF_W-1:0] setup_m;
+  logic      [          2:0] setup_lg;
+  logic      [WIN_IDX_W-1:0] setup_n_win;
+  qpp_addr_t                 setup_pi0;
+  qpp_addr_t                 setup_g0;
+  qpp_addr_t                 setup_step;
+  sm_vec_t   [  N_TYPES-1:0] setup_tail;
 
   mh_tdec_setup #(
       .N_LANES(N_LANES)

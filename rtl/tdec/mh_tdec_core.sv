@@ -48,7 +48,7 @@ module mh_tdec_core
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BND_ADDR_W-1:0] bnd_addr(input logic interleaved,
-                                                     input logic [WIN_W-1:0] win);
+                                                     input logic [WIN_IDX_W-1:0] win);
     /* verilator lint_on UNUSEDSIGNAL */
     return {interleaved, (BND_ADDR_W - 1)'(win)};
   endfunction
@@ -166,10 +166,10 @@ module mh_tdec_core
   logic                     bnd_re;
   logic                     bnd_we_r;
   logic    [BND_ADDR_W-1:0] bnd_waddr_r;
-  logic    [     WIN_W-1:0] r1_win;
+  logic    [ WIN_IDX_W-1:0] r1_win;
 
   // the read is issued from the registered step, a cycle before the training starts
-  assign r1_win = WIN_W'(r1_r.t >> WIN_W);
+  assign r1_win = WIN_IDX_W'(r1_r.t >> WIN_W);
   assign bnd_re = r1_r.valid && r1_r.top && r1_r.train && !r1_r.seg && !r1_r.first_iter;
 
   mh_ram_1r1w #(
@@ -395,7 +395,7 @@ module mh_tdec_core
 
 `ifndef SYNTHESIS
   // every active bank takes exactly one lane's write
-  logic [N_LANES-1:0] wr_bank_hit;
+  logic [N_LANES_MAX-1:0] wr_bank_hit;
 
   always_comb begin
     wr_bank_hit = '0;
@@ -405,7 +405,8 @@ module mh_tdec_core
   end
 
   a_write_banks_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr.valid |-> wr_bank_hit == active);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr.valid |-> wr_bank_hit == N_LANES_MAX'(active));
   a_trained_before_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b1_r.valid && b1_r.first && !b1_r.seg |-> !(r3_capture_r && r3_slot_r == b1_r.trained_slot));

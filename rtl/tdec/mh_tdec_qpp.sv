@@ -5,30 +5,30 @@ module mh_tdec_qpp
     parameter int N_WIN_MAX = 12,
     localparam int SEED_W = $clog2(N_WIN_MAX)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_start,
-    input  logic      [ OFF_W-1:0] i_m,
-    input  logic      [LANE_W-1:0] i_mask,
-    input  logic      [ WIN_W-1:0] i_n_win,
-    input  qpp_addr_t              i_pi0,
-    input  qpp_addr_t              i_g0,
-    input  qpp_addr_t              i_step,
-    input  logic                   i_rd_load,
-    input  logic      [ WIN_W-1:0] i_rd_win,
-    input  logic                   i_rd_step,
-    output qpp_addr_t              o_rd_addr,
-    input  logic                   i_bw_load,
-    input  logic      [ WIN_W-1:0] i_bw_win,
-    input  logic                   i_bw_step,
-    output qpp_addr_t              o_bw_addr
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
+    input  logic      [    OFF_W-1:0] i_m,
+    input  logic      [   LANE_W-1:0] i_mask,
+    input  logic      [WIN_IDX_W-1:0] i_n_win,
+    input  qpp_addr_t                 i_pi0,
+    input  qpp_addr_t                 i_g0,
+    input  qpp_addr_t                 i_step,
+    input  logic                      i_rd_load,
+    input  logic      [WIN_IDX_W-1:0] i_rd_win,
+    input  logic                      i_rd_step,
+    output qpp_addr_t                 o_rd_addr,
+    input  logic                      i_bw_load,
+    input  logic      [WIN_IDX_W-1:0] i_bw_win,
+    input  logic                      i_bw_step,
+    output qpp_addr_t                 o_bw_addr
 );
 
   // block constants
-  logic      [ OFF_W-1:0] m_r;
-  logic      [LANE_W-1:0] mask_r;
-  logic      [ WIN_W-1:0] last_win_r;
-  qpp_addr_t              step_r;
+  logic      [    OFF_W-1:0] m_r;
+  logic      [   LANE_W-1:0] mask_r;
+  logic      [WIN_IDX_W-1:0] last_win_r;
+  qpp_addr_t                 step_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -64,18 +64,18 @@ module mh_tdec_qpp
   endfunction
 
   // ascending recursion over one segment, keeps the window tops
-  logic                  up_active_r;
-  logic      [OFF_W-1:0] up_t_r;
-  qpp_addr_t             up_pi_r;
-  qpp_addr_t             up_g_r;
-  qpp_addr_t             up_g_prev_r;
-  logic                  up_top;
-  qpp_seed_t             seed_r      [N_WIN_MAX];
+  logic                      up_active_r;
+  logic      [    OFF_W-1:0] up_t_r;
+  qpp_addr_t                 up_pi_r;
+  qpp_addr_t                 up_g_r;
+  qpp_addr_t                 up_g_prev_r;
+  logic                      up_top;
+  qpp_seed_t                 seed_r      [N_WIN_MAX];
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [WIN_W-1:0] up_win;
+  logic      [WIN_IDX_W-1:0] up_win;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign up_win = WIN_W'(up_t_r >> WIN_W);
+  assign up_win = WIN_IDX_W'(up_t_r >> WIN_W);
   assign up_top = up_active_r && ((up_t_r[WIN_W-1:0] == '1) || (up_t_r == m_r - 1'b1));
 
   always_ff @(posedge i_clk) begin

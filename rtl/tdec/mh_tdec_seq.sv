@@ -8,31 +8,31 @@ module mh_tdec_seq
     parameter int WR_LAT = 6,
     localparam int SEG_ADDR_W = $clog2(SEG_MAX)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_flush,
-    input  logic                   i_start,
-    input  logic      [ OFF_W-1:0] i_m,
-    input  logic      [LANE_W-1:0] i_mask,
-    input  logic      [ WIN_W-1:0] i_n_win,
-    input  logic      [HALF_W-1:0] i_last_half,
-    input  qpp_addr_t              i_pi0,
-    input  qpp_addr_t              i_g0,
-    input  qpp_addr_t              i_step,
-    input  logic      [       2:0] i_dbuf_free,
-    output rd_ctl_t                o_rd,
-    output logic                   o_rd_en,
-    output fw_ctl_t                o_fw,
-    output bw_ctl_t                o_bw,
-    output wr_ctl_t                o_wr,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    input  logic                      i_start,
+    input  logic      [    OFF_W-1:0] i_m,
+    input  logic      [   LANE_W-1:0] i_mask,
+    input  logic      [WIN_IDX_W-1:0] i_n_win,
+    input  logic      [   HALF_W-1:0] i_last_half,
+    input  qpp_addr_t                 i_pi0,
+    input  qpp_addr_t                 i_g0,
+    input  qpp_addr_t                 i_step,
+    input  logic      [          2:0] i_dbuf_free,
+    output rd_ctl_t                   o_rd,
+    output logic                      o_rd_en,
+    output fw_ctl_t                   o_fw,
+    output bw_ctl_t                   o_bw,
+    output wr_ctl_t                   o_wr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wr_ctl_t                i_wr_done
+    input  wr_ctl_t                   i_wr_done
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // window descriptor, recorded by the reader and taken by the other units
   typedef struct packed {
-    logic [WIN_W-1:0] win;
+    logic [WIN_IDX_W-1:0] win;
     logic [WIN_W:0] len;
     logic pro;
     logic last_win;
@@ -43,12 +43,12 @@ module mh_tdec_seq
     logic half_last;
   } desc_t;
 
-  logic  [ OFF_W-1:0] m_r;
-  logic  [LANE_W-1:0] mask_r;
-  logic  [ WIN_W-1:0] last_win_r;
-  logic  [   WIN_W:0] last_len_r;
-  logic  [HALF_W-1:0] last_half_r;
-  desc_t              desc_r      [N_SLOTS];
+  logic  [    OFF_W-1:0] m_r;
+  logic  [   LANE_W-1:0] mask_r;
+  logic  [WIN_IDX_W-1:0] last_win_r;
+  logic  [      WIN_W:0] last_len_r;
+  logic  [   HALF_W-1:0] last_half_r;
+  desc_t                 desc_r      [N_SLOTS];
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
@@ -65,45 +65,45 @@ module mh_tdec_seq
   endfunction
 
   // reader
-  logic                    rd_active_r;
-  logic                    rd_pending_r;
-  logic      [        2:0] rd_go_r;
-  logic      [ HALF_W-1:0] rd_half_r;
-  logic      [  OFF_W-1:0] rd_t_r;
-  logic      [  WIN_W-1:0] rd_pos_r;
-  logic                    rd_top_r;
-  logic                    rd_pro_r;
-  logic      [  SEQ_W-1:0] rd_seq_r;
-  logic      [        1:0] rd_slot_r;
-  logic      [        1:0] rd_dbuf_r;
-  logic      [        1:0] dbuf_next_r;
-  logic      [  SEQ_W-1:0] land_seq_r;
-  logic      [  SEQ_W-1:0] bw_start_seq_r;
-  logic      [  SEQ_W-1:0] bw_done_seq_r;
-  logic      [  SEQ_W-1:0] fw_done_seq_r;
-  logic      [SEG_MAX-1:0] written_r      [2];
-  logic      [  WIN_W-1:0] rd_win;
-  logic                    rd_interleaved;
-  logic                    rd_bottom;
-  logic                    rd_last_win;
-  logic                    rd_use_ext;
-  logic      [  OFF_W-1:0] rd_off;
-  logic                    slot_ok;
-  logic                    flag_ok;
-  logic                    issue;
-  logic                    half_begin;
-  logic                    prologue;
-  logic      [  OFF_W-1:0] first_top;
-  logic      [  OFF_W-1:0] next_top;
-  logic                    qpp_rd_load;
-  logic      [  WIN_W-1:0] qpp_rd_win;
-  qpp_addr_t               qpp_rd_addr;
-  qpp_addr_t               rd_addr;
+  logic                      rd_active_r;
+  logic                      rd_pending_r;
+  logic      [          2:0] rd_go_r;
+  logic      [   HALF_W-1:0] rd_half_r;
+  logic      [    OFF_W-1:0] rd_t_r;
+  logic      [    WIN_W-1:0] rd_pos_r;
+  logic                      rd_top_r;
+  logic                      rd_pro_r;
+  logic      [    SEQ_W-1:0] rd_seq_r;
+  logic      [          1:0] rd_slot_r;
+  logic      [          1:0] rd_dbuf_r;
+  logic      [          1:0] dbuf_next_r;
+  logic      [    SEQ_W-1:0] land_seq_r;
+  logic      [    SEQ_W-1:0] bw_start_seq_r;
+  logic      [    SEQ_W-1:0] bw_done_seq_r;
+  logic      [    SEQ_W-1:0] fw_done_seq_r;
+  logic      [  SEG_MAX-1:0] written_r      [2];
+  logic      [WIN_IDX_W-1:0] rd_win;
+  logic                      rd_interleaved;
+  logic                      rd_bottom;
+  logic                      rd_last_win;
+  logic                      rd_use_ext;
+  logic      [    OFF_W-1:0] rd_off;
+  logic                      slot_ok;
+  logic                      flag_ok;
+  logic                      issue;
+  logic                      half_begin;
+  logic                      prologue;
+  logic      [    OFF_W-1:0] first_top;
+  logic      [    OFF_W-1:0] next_top;
+  logic                      qpp_rd_load;
+  logic      [WIN_IDX_W-1:0] qpp_rd_win;
+  qpp_addr_t                 qpp_rd_addr;
+  qpp_addr_t                 rd_addr;
 
   // Every engine but the first runs its forward unit over the last W steps of its left
   // neighbour before its own segment, so each half-iteration reads those steps first.
   assign prologue = mask_r != '0;
-  assign rd_win = WIN_W'(rd_t_r >> WIN_W);
+  assign rd_win = WIN_IDX_W'(rd_t_r >> WIN_W);
   assign rd_interleaved = !rd_half_r[0];
   assign rd_bottom = rd_pos_r == '0;
   assign rd_last_win = !rd_pro_r && (rd_win == last_win_r);

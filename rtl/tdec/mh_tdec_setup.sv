@@ -17,7 +17,7 @@ module mh_tdec_setup
     input  logic                                i_take,
     output logic      [         OFF_W-1:0]      o_m,
     output logic      [               2:0]      o_lanes_lg,
-    output logic      [         WIN_W-1:0]      o_n_win,
+    output logic      [     WIN_IDX_W-1:0]      o_n_win,
     output qpp_addr_t                           o_pi0,
     output qpp_addr_t                           o_g0,
     output qpp_addr_t                           o_step,
@@ -165,7 +165,7 @@ module mh_tdec_setup
   assign o_valid = (state_r == S_DONE);
   assign o_m = m_r;
   assign o_lanes_lg = lg_r;
-  assign o_n_win = WIN_W'((m_r + OFF_W'(WIN - 1)) >> WIN_W);
+  assign o_n_win = WIN_IDX_W'((m_r + OFF_W'(WIN - 1)) >> WIN_W);
 
 `ifndef SYNTHESIS
   a_quotient_fits :
