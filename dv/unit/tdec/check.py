@@ -3,7 +3,9 @@ import json
 import os
 import sys
 
+# 400 Mb/s at K = 6,144 with the full engine count
 PERIOD_LIMIT = 6134
+PERIOD_ENGINES = 16
 
 
 def bit_difference(expected, seen):
@@ -121,13 +123,13 @@ def main():
         period = max(b - a for a, b in zip(done[1:], done[2:]))
         table = "%d, %d" % (blocks[members[0]]["f1"], blocks[members[0]]["f2"])
         print("%6d %3d %5d %10d %13.2f %12s" % (k, p, k // p, period, period / k, table))
-        if k == 6144 and period > PERIOD_LIMIT:
+        if k == 6144 and p == PERIOD_ENGINES and period > PERIOD_LIMIT:
             failures.append("K=6144 (f1, f2 = %s): %d cycles per block at six iterations, limit %d"
                             % (table, period, PERIOD_LIMIT))
 
     decoded = sum(1 for b in blocks if b["outcome"] == "OUT")
-    print("%d blocks, %d with output compared to the fixed-point model, %d mismatches" % (
-        len(blocks), decoded, mismatches))
+    print("%d blocks at %d engines, %d with output compared to the fixed-point model, "
+          "%d mismatches" % (len(blocks), blocks[0]["engines"], decoded, mismatches))
     for failure in failures:
         print("FAIL", failure)
     if failures:

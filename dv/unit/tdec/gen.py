@@ -182,9 +182,10 @@ def mark_barriers(blocks):
         table_now[block["k"]] = table
 
 
-def expect(blocks):
+def expect(blocks, engines):
+    options = tdec_fixed.Options(max_engines=engines)
     for block in blocks:
-        block["p"] = tdec_fixed.engine_count(block["k"])
+        block["p"] = tdec_fixed.engine_count(block["k"], engines)
         if block["event"] in KILLED:
             block["outcome"] = "KILL"
             continue
@@ -194,7 +195,8 @@ def expect(blocks):
         llr = block["llr"]
         result = tdec_fixed.decode(llr[0][None], llr[1][None], llr[2][None], block["f1"],
                                    block["f2"], block["cap"], block["scale"],
-                                   bool(block["early"]), block["filler"], block["c"] > 1)
+                                   bool(block["early"]), block["filler"], block["c"] > 1,
+                                   opts=options)
         block["outcome"] = "OUT"
         block["hard"] = result.hard[0]
         block["iterations"] = int(result.iterations[0])
@@ -211,12 +213,10 @@ def hex_words(bits):
     return "".join(words)
 
 
-def main():
-    out_dir = sys.argv[1]
+def write(out_dir, blocks, engines):
     begin = time.time()
-    blocks = block_list()
     mark_barriers(blocks)
-    expect(blocks)
+    expect(blocks, engines)
 
     with open(os.path.join(out_dir, "tdec_blocks.txt"), "w") as f:
         f.write("%d\n" % len(blocks))
@@ -241,7 +241,7 @@ def main():
             f.write("%d %d\n" % (f1, f2))
     with open(os.path.join(out_dir, "tdec_expect.json"), "w") as f:
         json.dump([{
-            "name": b["name"], "k": b["k"], "p": b["p"], "c": b["c"], "cb": b["cb"],
+            "name": b["name"], "k": b["k"], "p": b["p"], "engines": engines, "c": b["c"], "cb": b["cb"],
             "filler": b["filler"], "f1": b["f1"], "f2": b["f2"], "seed": b["seed"],
             "kind": b["kind"], "es_n0_db": b["es_n0_db"], "early": b["early"], "cap": b["cap"],
             "scale": b["scale"], "event": b["event"], "group": b["group"],
@@ -251,10 +251,10 @@ def main():
             "crc_ok": b.get("crc_ok"), "all_zero": b.get("all_zero"),
         } for b in blocks], f)
     decoded = [b for b in blocks if b["outcome"] == "OUT"]
-    print("gen.py: %d blocks (%d decoded, %d passing the crc, iterations %s), %.0f s" % (
-        len(blocks), len(decoded), sum(b["crc_ok"] for b in decoded),
-        sorted(set(b["iterations"] for b in decoded)), time.time() - begin))
+    print("gen.py: %d blocks at %d engines (%d decoded, %d passing the crc, iterations %s), "
+          "%.0f s" % (len(blocks), engines, len(decoded), sum(b["crc_ok"] for b in decoded),
+                      sorted(set(b["iterations"] for b in decoded)), time.time() - begin))
 
 
 if __name__ == "__main__":
-    main()
+    write(sys.argv[1], block_list(), tdec_fixed.MAX_ENGINES)

@@ -1,7 +1,9 @@
-module tb_tdec;
-
+module tb_tdec
   import mh_pkg::*;
   import mh_crc_pkg::*;
+#(
+    parameter int ENGINES = N_ENGINES
+);
 
   localparam int MAX_BLOCKS = 128;
   localparam int MAX_STEPS = K_MAX + 4;
@@ -18,7 +20,7 @@ module tb_tdec;
   // cycles into the second half-iteration before the systematic copy is corrupted, after the
   // last copy write of the first one
   localparam int SYS_FLIP_DELAY = 4;
-  localparam int SYS_DEPTH = K_MAX / N_ENGINES;
+  localparam int SYS_DEPTH = K_MAX / ENGINES;
   localparam int KILL_WAIT_DELAY = 8;
   // mh_ctl answers a decoder error with a kill of the job a few cycles later
   localparam int ERROR_KILL_DELAY = 4;
@@ -104,7 +106,7 @@ module tb_tdec;
   );
 
   mh_tdec #(
-      .N_ENGINES(N_ENGINES)
+      .N_ENGINES(ENGINES)
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
