@@ -22,7 +22,7 @@ export SYNTH_KEEP_MODULES = $(MH_KEEP_MODULES_$(UNIT))
 MH_KEEP_MODULES_mh_rrec = mh_rrec_drain$$mh_rrec.u_drain
 
 # The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
-export SYNTH_SLANG_ARGS = --unroll-limit=100000
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(MH_SYNTH_ARGS)
 
 # Constant tables are inferred as read-only memories before they fold into logic, so the stock
 # RAM size check is raised above the largest of them. Every inferred memory is listed in

@@ -1,6 +1,9 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= mh_bdm
-WORK := $(MH_ROOT)/build/syn/$(UNIT)
+# MH_SYNTH_ARGS adds slang arguments (a top parameter such as -G N_ENGINES=4) and MH_SYNTH_TAG
+# names the run's own folder
+MH_SYNTH_TAG ?=
+WORK := $(MH_ROOT)/build/syn/$(UNIT)$(MH_SYNTH_TAG)
 RESULTS := $(WORK)/results/asap7/$(UNIT)/base
 export TMPDIR := /tmp
 
