@@ -319,7 +319,8 @@ block overlaps the previous block.
 
 The input memory has two buffers, one loading from mh_harq at four steps per
 cycle while the other is decoded. Each buffer has one single-port memory per
-bank of 96 words, and a word holds the systematic and both parity values of
+bank of ``1,536/N`` words for a build of ``N`` engines (96 words at 16
+engines), and a word holds the systematic and both parity values of
 four steps with one parity bit (73 bits). Words are aligned to the bank's first
 step, and a realignment register per bank takes the group of four that
 straddles two banks when M is not a multiple of 4. In both half-iterations
@@ -329,17 +330,17 @@ one address per cycle, and the load never writes the buffer being decoded.
 The interleaved half-iteration also needs ``ys(pi(i))``, at another offset in
 the same cycle, which a single-port memory cannot give. The first
 half-iteration of a block therefore copies the systematic values it reads into
-the systematic memory, which holds one 16-lane word per offset (384 words of
-sixteen 6-bit values and a parity bit per lane). Every later half-iteration
-takes ``ys`` from that copy, through the crossbar, at the offset of the
-extrinsic read. The extrinsic memory has the same layout with sixteen 8-bit
-values and a parity bit per lane. Both are read and written at full rate on
+the systematic memory, which holds one word per offset with a lane per engine
+(``6,144/N`` words of ``N`` lanes, each a 6-bit value and a parity bit, so 384
+words of sixteen lanes at 16 engines). Every later half-iteration takes ``ys``
+from that copy, through the crossbar, at the offset of the extrinsic read. The
+extrinsic memory has the same layout with 8-bit values. Both are read and written at full rate on
 register-file macros. The decoder reads a memory only for a step that it
 issues and only in the banks of the block's engines, so no word is read
 before it has been written.
 
 Each engine computes one trellis step per cycle. All engines of a block run in
-lockstep, so the decoder is one sequencer with sixteen datapath lanes. Each
+lockstep, so the decoder is one sequencer with one datapath lane per engine. Each
 lane has three recursions: a forward unit, a training backward unit and a
 backward unit that also forms the LLRs. Windows are ``W = 32`` steps from the
 start of the engine's segment, the last window of a segment being shorter when
@@ -364,6 +365,27 @@ stalls, which hide most of the window latency. At K = 6,144 a block of six
 iterations takes 5,703 cycles back to back with the project's QPP table and
 5,577 to 5,643 with five other legal tables (``make unit T=tdec``), against
 6,134 for 400 Mb/s.
+
+Engine count
+~~~~~~~~~~~~
+
+The engine count ``N`` is the parameter ``N_ENGINES`` of mh_tdec, a power of
+two from 1 to 16. mh_bdm builds 16 engines, and a smaller count serves a
+reduced layout. The parallelism rule above applies with ``N`` in place of 16,
+so at four engines ``P = 1`` at K = 40, ``P = 2`` from K = 64 to 120 and
+``P = 4`` from K = 128 up (``M = 1,536`` at K = 6,144). An engine's segment
+holds up to ``6,144/N`` steps in up to ``192/N`` windows, and every memory and
+flag array of the decoder is sized from that segment (see the memory table at
+the end of this document). The systematic copy and the extrinsic memory thus
+hold all 6,144 values at every count, in deeper and narrower words, down to
+3,072 words of two lanes at two engines. The arithmetic below holds at every
+count with the segment boundaries of ``P`` engines, and the fixed-point model
+takes the engine count as an option (``max_engines``, ``--engines`` of its
+``bler`` command).
+
+At four engines a block of K = 6,144 takes 19,431 cycles at six iterations back
+to back (``make unit T=tdec4``), about 126 Mb/s, so only the 16-engine build
+meets the 400 Mb/s of the requirements.
 
 Arithmetic
 ~~~~~~~~~~
@@ -432,12 +454,13 @@ read takes as long as a half-iteration, so its verdict arrives while the
 half-iteration after next is already writing, and that is why two buffers are
 not enough.
 
-The three buffers (18,432 bits) share one one-read-one-write array of 72 words
-of 256 bits with a bit write mask (``u_hard.u_dec``). A word holds 16
-consecutive offsets of all sixteen banks, bank ``b`` in bits ``16b`` to
-``16b + 15``, and buffer ``n`` starts at word ``24n``. A write places one bit in
-each bank at one offset, in QPP order during the interleaved half-iteration,
-and the mask limits it to those sixteen bits. The write of offset ``M - 1``
+The three buffers (18,432 bits) share one one-read-one-write array of
+``1,152/N`` words of ``16N`` bits with a bit write mask (``u_hard.u_dec``), 72
+words of 256 bits at 16 engines. A word holds 16 consecutive offsets of every
+bank, bank ``b`` in bits ``16b`` to ``16b + 15``, and buffer ``n`` starts at
+word ``n * 384/N``. A write places one bit in each bank at one offset, in QPP
+order during the interleaved half-iteration, and the mask limits it to those
+``N`` bits. The write of offset ``M - 1``
 also clears the rest of its word in every bank, so every word that is read has
 been written in full. The buffer being read is never written until it is free
 again, so a read never meets a write of the same word.

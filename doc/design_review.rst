@@ -5,10 +5,11 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C15 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C16 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
-the decoder input memory on one-port macros and the hold rule of the internal
-handshakes) and from the closure of the functional findings. The last column
+the decoder input memory on one-port macros, the hold rule of the internal
+handshakes and the decoder below 16 engines) and from the closure of the
+functional findings. The last column
 names the test or run that covers each case, or says that none does yet.
 
 .. list-table::
@@ -231,3 +232,8 @@ names the test or run that covers each case, or says that none does yet.
      - serious
      - The kill reached mh_tdec in the cycle in which it started the killed job's next block. The input buffer marks a block killed one cycle after the kill, and the decoder compared the kill only with the header of a running block, so the block was started and decoded to the end. mh_crc then took its beats as the start of a new job and held the slot busy until the next job's beats reached it. A kill in the start cycle now releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. Before the fix, a kill there was compared with the previous block's header. mh_crc is unchanged and still holds a slot busy if a block of a killed job reaches it after the kill.
      - ``make top T=abort_retx_combined`` (recovery 698 cycles), assertion ``a_kill_stops_block`` in ``mh_tdec``, ``make unit T=tdec``
+   * - C16
+     - A build of four engines decoding K = 6,144 has 48 windows per segment, but the window index of the sequencer, the QPP seed store and the boundary memory was five bits wide, so window 32 aliased window 0 in those stores and the offset flags of the half-iteration never completed (assertion ``a_all_offsets_written`` at cycle 19,433). Below 16 engines the one-read-one-write view also refused the systematic copy and the extrinsic memory (768 to 3,072 words).
+     - serious
+     - The window index is eight bits, enough for the 192 windows of one engine. The view stacks register files as deep as the array needs behind a row multiplexer.
+     - ``make unit T=tdec4`` (four engines, every block against the fixed-point model at four engines), ``syn/ram/check/run.sh`` (768, 3,072 and 576 words)
