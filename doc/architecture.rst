@@ -477,10 +477,11 @@ Held in flip-flops, as sixteen lane arrays of 384 bits, the buffers with their
 read multiplexers and the CRC check took 106,327 cells, 18,770 flip-flops and
 about 15,000 square micrometres (``make synth UNIT=mh_tdec_hard`` on the
 earlier RTL). On the four fakeregfile_128x64 that the RAM view picks for the
-array, the whole decoder synthesizes to 284,477 cells, 26,928 flip-flops and
+array, the whole decoder synthesized to 284,477 cells, 26,928 flip-flops and
 66,000 square micrometres, against 371,638 cells, 45,326 flip-flops and 77,600
 square micrometres with the buffers in flip-flops (``make synth UNIT=mh_tdec``),
-and still meets 2.504 ns at the slow corner before placement.
+and still meets 2.504 ns at the slow corner before placement. The eight-bit
+window index of the current RTL adds 126 cells (Unit synthesis, Results).
 
 With early stop on, the first half-iteration ``h`` whose decisions pass ends
 the block. The half-iteration in flight is cancelled, the output is read from
