@@ -32,6 +32,11 @@ lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mh.f --top-module mh_bdm -GENABLE_256QAM=0 -GENABLE_ENC=0
 	slang -q -f rtl/mh.f --top mh_bdm
 	slang -q -f rtl/mh.f --top mh_bdm -G ENABLE_256QAM=0 -G ENABLE_ENC=0
+	# the decoder at the other engine counts it supports
+	for n in 2 4 8; do \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mh.f --top-module mh_tdec -GN_ENGINES=$$n && \
+	  slang -q -f rtl/mh.f --top mh_tdec -G N_ENGINES=$$n || exit 1; \
+	done
 
 elab:
 	yosys -q -s syn/elab.ys

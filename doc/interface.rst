@@ -94,7 +94,7 @@ Build and size parameters
      - 0 removes the encoder; encode descriptors are ILLEGAL
    * - ``N_ENGINES``
      - 16
-     - turbo decoder engines (power of two)
+     - turbo decoder engines of ``mh_tdec``: 1, 2, 4, 8 or 16
    * - ``N_PROCESSES``
      - 2048
      - HARQ processes

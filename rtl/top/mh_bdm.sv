@@ -678,7 +678,7 @@ module mh_bdm
   );
 
   mh_tdec #(
-      .N_ENGINES(16)
+      .N_ENGINES(N_ENGINES)
   ) u_tdec (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
