@@ -6,9 +6,38 @@ export DESIGN_NICKNAME = $(UNIT)
 # The unit sees the whole file list with the RAM wrappers replaced by their macro views.
 MH_RAM_RTL = $(MH_ROOT)/rtl/common/mh_ram_sp.sv $(MH_ROOT)/rtl/common/mh_ram_1r1w.sv
 MH_RTL = $(addprefix $(MH_ROOT)/,$(shell cd $(MH_ROOT) && sed -n 's/^-f //p' rtl/mh.f | xargs cat))
-export VERILOG_FILES = $(filter-out $(MH_RAM_RTL),$(MH_RTL)) \
+MH_UNIT_RTL = $(filter-out $(MH_RAM_RTL),$(MH_RTL)) \
   $(MH_ROOT)/syn/ram/mh_ram_sp.sv $(MH_ROOT)/syn/ram/mh_ram_1r1w.sv
+export VERILOG_FILES = $(foreach file,$(MH_UNIT_RTL),$(if $(filter $(basename $(notdir $(file))),\
+  $(MH_REDUCE_PKGS)),$(MH_REDUCE_DIR)/$(notdir $(file)),$(file)))
 export SDC_FILE = $(MH_ROOT)/syn/constraints.sdc
+
+# reduced builds
+# A unit past 40,000 cells is laid out at a reduced size, with counts cut and every datapath and
+# pipeline at its real width and depth. MH_REDUCE_<unit> lists the reductions. NAME=value sets a
+# parameter of the unit's top module. package.NAME=value sets a constant of a package, which is
+# read from a copy in the work folder, and the copy must differ from the package in exactly those
+# lines. The layout uses the reduction and synthesis does not, unless MH_REDUCED says otherwise.
+MH_REDUCE_mh_ctl = mh_pkg.N_JOB_SLOTS=16 mh_pkg.SLOT_W=4
+
+MH_REDUCE = $(if $(filter 1,$(MH_REDUCED)),$(MH_REDUCE_$(UNIT)))
+MH_REDUCE_DIR = $(WORK_HOME)/reduced
+MH_REDUCE_CONSTS = $(foreach item,$(MH_REDUCE),$(if $(findstring .,$(item)),$(item)))
+MH_REDUCE_PKGS = $(sort $(foreach item,$(MH_REDUCE_CONSTS),$(firstword $(subst ., ,$(item)))))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(filter-out $(MH_REDUCE_CONSTS),$(MH_REDUCE)))
+mh_reduce_name = $(firstword $(subst =, ,$(lastword $(subst ., ,$(1)))))
+mh_reduce_value = $(lastword $(subst =, ,$(1)))
+mh_reduce_line = localparam int $(call mh_reduce_name,$(1)) = $(call mh_reduce_value,$(1));
+mh_reduce_sed = -e 's/^( *localparam int $(call mh_reduce_name,$(1)) = )[^;]+;$$/\1$(call mh_reduce_value,$(1));/'
+
+$(MH_REDUCE_DIR)/%.sv: $(MH_RTL) $(MH_ROOT)/syn/config.mk
+	@mkdir -p $(@D)
+	sed -E $(foreach item,$(filter $*.%,$(MH_REDUCE_CONSTS)),$(call mh_reduce_sed,$(item))) \
+	  $(filter %/$*.sv,$(MH_RTL)) > $@.new
+	test "$$(diff $(filter %/$*.sv,$(MH_RTL)) $@.new | grep -c '^>')" = $(words $(filter $*.%,$(MH_REDUCE_CONSTS)))
+	$(foreach item,$(filter $*.%,$(MH_REDUCE_CONSTS)),grep -qx ' *$(call mh_reduce_line,$(item))' $@.new && ) \
+	  mv $@.new $@
+	@echo "reduced build: $@ replaces $(filter %/$*.sv,$(MH_RTL))"
 
 # The glue of mh_bdm is synthesized with the units named in MH_BLACKBOXES as black boxes.
 export SYNTH_BLACKBOXES = $(MH_BLACKBOXES)

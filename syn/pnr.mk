@@ -1,11 +1,17 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= mh_bus
 NUM_CORES ?= 2
-WORK := $(MH_ROOT)/build/pnr/$(UNIT)
 export TMPDIR := /tmp
 
+# A unit with a reduction in config.mk is laid out reduced, in a work folder of its own.
+MH_REDUCED ?= 1
+MH_REDUCE := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
+  UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED) print-MH_REDUCE | sed -n 's/^MH_REDUCE: //p')
+WORK := $(MH_ROOT)/build/pnr/$(UNIT)$(if $(MH_REDUCE),_reduced)
+
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
-  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) NUM_CORES=$(NUM_CORES) MH_LAYOUT=1
+  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) NUM_CORES=$(NUM_CORES) MH_LAYOUT=1 \
+  MH_REDUCED=$(MH_REDUCED)
 
 .PHONY: pnr pnr-report pnr-clean
 
@@ -13,13 +19,13 @@ ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/sy
 pnr:
 	@mkdir -p $(WORK)
 	$(ORFS) finish
-	$(MAKE) -f $(MH_ROOT)/syn/pnr.mk UNIT=$(UNIT) pnr-report
+	$(MAKE) -f $(MH_ROOT)/syn/pnr.mk UNIT=$(UNIT) MH_REDUCED=$(MH_REDUCED) pnr-report
 
 # per-corner timing of the final database, then the summary
 pnr-report:
 	rm -f $(WORK)/reports/asap7/$(UNIT)/base/6_corners.rpt
 	$(ORFS) run RUN_SCRIPT=$(MH_ROOT)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners > /dev/null
-	python3 $(MH_ROOT)/syn/pnr_report.py $(WORK) $(UNIT)
+	python3 $(MH_ROOT)/syn/pnr_report.py $(WORK) $(UNIT) $(MH_REDUCE)
 
 pnr-clean:
 	rm -rf $(WORK)

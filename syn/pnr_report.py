@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Summarize a finished layout of one unit from the flow's final reports.
 
-Usage: pnr_report.py <work folder> <unit>
+Usage: pnr_report.py <work folder> <unit> [reduction ...]
 
 Setup and hold are taken at both corners from 6_corners.rpt, which syn/pnr_corners.tcl writes from
 the final database; setup at the slow corner (WC) and hold at the fast corner (BC) come first. The script exits with status 1 when a report
@@ -99,7 +99,22 @@ def read_power(path):
     return power
 
 
-def summarize(work, unit):
+def read_build(work, reductions):
+    """The reductions that pnr.mk passed on, checked against the work folder they name."""
+    if not reductions:
+        if work.name.endswith("_reduced"):
+            raise ReportError(f"{work}: reduced work folder without its reductions")
+        return "build full size"
+    if not work.name.endswith("_reduced"):
+        raise ReportError(f"{work}: reductions {' '.join(reductions)} in a full-size work folder")
+    for item in reductions:
+        if "." in item:
+            read_text(work / "reduced" / (item.split(".")[0] + ".sv"))
+    return "build reduced " + " ".join(reductions)
+
+
+def summarize(work, unit, reductions):
+    build = read_build(work, reductions)
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
 
@@ -123,7 +138,7 @@ def summarize(work, unit):
         "design__instance__area",
     )}
 
-    lines = [f"unit {unit}"]
+    lines = [f"unit {unit}", build]
     misses = []
     # setup at the slow corner and hold at the fast one first, then the other two
     for check, corner in (("setup", SETUP_CORNER), ("hold", HOLD_CORNER),
@@ -155,12 +170,12 @@ def summarize(work, unit):
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) < 3:
         sys.exit(__doc__)
     work = Path(sys.argv[1])
     unit = sys.argv[2]
     try:
-        lines, misses = summarize(work, unit)
+        lines, misses = summarize(work, unit, sys.argv[3:])
     except ReportError as err:
         print(f"pnr_report: {err}", file=sys.stderr)
         sys.exit(1)

@@ -1,16 +1,21 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= mh_bdm
-WORK := $(MH_ROOT)/build/syn/$(UNIT)
-RESULTS := $(WORK)/results/asap7/$(UNIT)/base
 export TMPDIR := /tmp
 
+# full size unless MH_REDUCED=1 asks for the reduction of the layout (see config.mk)
+MH_REDUCED ?= 0
+MH_REDUCE := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
+  UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED) print-MH_REDUCE | sed -n 's/^MH_REDUCE: //p')
+WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(MH_REDUCE),_reduced)
+RESULTS := $(WORK)/results/asap7/$(UNIT)/base
+
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
-  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT)
+  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED)
 
 .PHONY: synth synth-netlist synth-libs synth-timing synth-clean
 
 synth: synth-netlist
-	$(MAKE) -f $(MH_ROOT)/syn/synth.mk UNIT=$(UNIT) synth-timing
+	$(MAKE) -f $(MH_ROOT)/syn/synth.mk UNIT=$(UNIT) MH_REDUCED=$(MH_REDUCED) synth-timing
 
 synth-netlist:
 	@mkdir -p $(WORK)
@@ -33,6 +38,7 @@ synth-timing: synth-libs
 	  END { print "cells", cells; printf "area_um2 %.0f\n", area; print "flops", flops; print "macros", macros; \
 	  printf "macro_area_um2 %.0f\n", macro_area }' \
 	  $(WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt >> $(WORK)/summary.txt
+	echo "build $(if $(MH_REDUCE),reduced $(MH_REDUCE),full size)" >> $(WORK)/summary.txt
 	@cat $(WORK)/summary.txt
 
 synth-clean:
