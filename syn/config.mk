@@ -19,12 +19,16 @@ export SDC_FILE = $(MH_ROOT)/syn/constraints.sdc
 # read from a copy in the work folder, and the copy must differ from the package in exactly those
 # lines. The layout uses the reduction and synthesis does not, unless MH_REDUCED says otherwise.
 MH_REDUCE_mh_ctl = mh_pkg.N_JOB_SLOTS=16 mh_pkg.SLOT_W=4
+MH_REDUCE_mh_fft = mh_fft_pkg.N_PAIRS=2
+
+# A sub-module laid out as its own design (UNIT=mh_fft_bf) takes the parameters of its instance
+# from MH_PARAMS_<module>, in the same form.
 
 MH_REDUCE = $(if $(filter 1,$(MH_REDUCED)),$(MH_REDUCE_$(UNIT)))
 MH_REDUCE_DIR = $(WORK_HOME)/reduced
 MH_REDUCE_CONSTS = $(foreach item,$(MH_REDUCE),$(if $(findstring .,$(item)),$(item)))
 MH_REDUCE_PKGS = $(sort $(foreach item,$(MH_REDUCE_CONSTS),$(firstword $(subst ., ,$(item)))))
-export VERILOG_TOP_PARAMS = $(subst =, ,$(filter-out $(MH_REDUCE_CONSTS),$(MH_REDUCE)))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(MH_PARAMS_$(UNIT)) $(filter-out $(MH_REDUCE_CONSTS),$(MH_REDUCE)))
 mh_reduce_name = $(firstword $(subst =, ,$(lastword $(subst ., ,$(1)))))
 mh_reduce_value = $(lastword $(subst =, ,$(1)))
 mh_reduce_line = localparam int $(call mh_reduce_name,$(1)) = $(call mh_reduce_value,$(1));
@@ -51,7 +55,7 @@ export SYNTH_KEEP_MODULES = $(MH_KEEP_MODULES_$(UNIT))
 MH_KEEP_MODULES_mh_rrec = mh_rrec_drain$$mh_rrec.u_drain
 
 # The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
-export SYNTH_SLANG_ARGS = --unroll-limit=100000
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(MH_SYNTH_ARGS)
 
 # Constant tables are inferred as read-only memories before they fold into logic, so the stock
 # RAM size check is raised above the largest of them. Every inferred memory is listed in

@@ -18,6 +18,9 @@ ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/sy
 # synthesis to the routed design with the stock flow, then the summary of its reports
 pnr:
 	@mkdir -p $(WORK)
+	@test ! -f $(WORK)/reduction.txt || test "$$(cat $(WORK)/reduction.txt)" = "$(MH_REDUCE)" || \
+	  (echo "$(WORK) holds a build with the reductions '$$(cat $(WORK)/reduction.txt)'"; exit 1)
+	echo "$(MH_REDUCE)" > $(WORK)/reduction.txt
 	$(ORFS) finish
 	$(MAKE) -f $(MH_ROOT)/syn/pnr.mk UNIT=$(UNIT) MH_REDUCED=$(MH_REDUCED) pnr-report
 

@@ -14,6 +14,8 @@ import sys
 from pathlib import Path
 
 SETUP_CORNER = "WC"
+# steps whose logs a finished layout must have
+STEPS = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
 HOLD_CORNER = "BC"
 
 
@@ -99,18 +101,48 @@ def read_power(path):
     return power
 
 
+def read_steps(logs):
+    """Run time and peak memory of every flow step, from the line that the flow ends each log with."""
+    pattern = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*"
+                         r"Peak memory: (\d+)KB\.$")
+    # 6_corners.log is the timing run of pnr_corners.tcl, which the flow does not time
+    paths = sorted(path for path in logs.glob("[1-6]_*.log")
+                   if not path.name.endswith(".tmp.log") and path.name != "6_corners.log")
+    for step in STEPS:
+        read_text(logs / f"{step}.log")
+    seconds = 0.0
+    peak_kb = 0
+    for path in paths:
+        lines = [line for line in read_text(path).splitlines() if line.startswith("Elapsed time:")]
+        if not lines:
+            raise ReportError(f"{path}: no elapsed time line")
+        for line in lines:
+            match = pattern.match(line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line '{line}'")
+            hours, minutes, secs, memory = match.groups()
+            seconds += 3600 * int(hours or 0) + 60 * int(minutes) + float(secs)
+            peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb, len(paths)
+
+
 def read_build(work, reductions):
-    """The reductions that pnr.mk passed on, checked against the work folder they name."""
-    if not reductions:
-        if work.name.endswith("_reduced"):
-            raise ReportError(f"{work}: reduced work folder without its reductions")
-        return "build full size"
-    if not work.name.endswith("_reduced"):
-        raise ReportError(f"{work}: reductions {' '.join(reductions)} in a full-size work folder")
+    """The reductions that pnr.mk passed on, checked against those the work folder was built with."""
+    path = work / "reduction.txt"
+    if path.is_file():
+        recorded = path.read_text().split()
+    elif reductions or work.name.endswith("_reduced"):
+        raise ReportError(f"missing report {path}")
+    else:
+        recorded = []
+    if recorded != reductions:
+        raise ReportError(f"{path}: built with '{' '.join(recorded)}', reported as '{' '.join(reductions)}'")
+    if work.name.endswith("_reduced") != bool(reductions):
+        raise ReportError(f"{work}: folder name does not match the reductions '{' '.join(reductions)}'")
     for item in reductions:
         if "." in item:
             read_text(work / "reduced" / (item.split(".")[0] + ".sv"))
-    return "build reduced " + " ".join(reductions)
+    return "build " + ("reduced " + " ".join(reductions) if reductions else "full size")
 
 
 def summarize(work, unit, reductions):
@@ -138,6 +170,8 @@ def summarize(work, unit, reductions):
         "design__instance__area",
     )}
 
+    seconds, peak_kb, steps = read_steps(logs)
+
     lines = [f"unit {unit}", build]
     misses = []
     # setup at the slow corner and hold at the fast one first, then the other two
@@ -160,6 +194,9 @@ def summarize(work, unit, reductions):
     ]
     for corner in sorted(power):
         lines.append(f"power_{corner}_mw {1e3 * power[corner]:.3f}")
+    lines += [f"run_time_min {seconds / 60:.1f}",
+              f"peak_memory_gb {peak_kb / 1024 / 1024:.2f}",
+              f"step_logs {steps}"]
 
     if drc:
         misses.append("drc")

@@ -6,7 +6,9 @@ export TMPDIR := /tmp
 MH_REDUCED ?= 0
 MH_REDUCE := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
   UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED) print-MH_REDUCE | sed -n 's/^MH_REDUCE: //p')
-WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(MH_REDUCE),_reduced)
+# MH_SYNTH_ARGS adds slang arguments and MH_SYNTH_TAG names the run's own folder
+MH_SYNTH_TAG ?=
+WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(MH_REDUCE),_reduced)$(MH_SYNTH_TAG)
 RESULTS := $(WORK)/results/asap7/$(UNIT)/base
 
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
@@ -17,8 +19,12 @@ ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/sy
 synth: synth-netlist
 	$(MAKE) -f $(MH_ROOT)/syn/synth.mk UNIT=$(UNIT) MH_REDUCED=$(MH_REDUCED) synth-timing
 
+# A work folder keeps the reductions it was built with, because the flow would not rebuild for others.
 synth-netlist:
 	@mkdir -p $(WORK)
+	@test ! -f $(WORK)/reduction.txt || test "$$(cat $(WORK)/reduction.txt)" = "$(MH_REDUCE)" || \
+	  (echo "$(WORK) holds a build with the reductions '$$(cat $(WORK)/reduction.txt)'"; exit 1)
+	echo "$(MH_REDUCE)" > $(WORK)/reduction.txt
 	$(ORFS) synth
 
 synth-libs:
@@ -39,6 +45,7 @@ synth-timing: synth-libs
 	  printf "macro_area_um2 %.0f\n", macro_area }' \
 	  $(WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt >> $(WORK)/summary.txt
 	echo "build $(if $(MH_REDUCE),reduced $(MH_REDUCE),full size)" >> $(WORK)/summary.txt
+	test "$$(cat $(WORK)/reduction.txt)" = "$(MH_REDUCE)"
 	@cat $(WORK)/summary.txt
 
 synth-clean:
