@@ -20,6 +20,8 @@ export SDC_FILE = $(MH_ROOT)/syn/constraints.sdc
 # lines. The layout uses the reduction and synthesis does not, unless MH_REDUCED says otherwise.
 MH_REDUCE_mh_ctl = mh_pkg.N_JOB_SLOTS=16 mh_pkg.SLOT_W=4
 MH_REDUCE_mh_fft = mh_fft_pkg.N_PAIRS=2
+MH_REDUCE_mh_demap = mh_pkg.QM_MAX=2
+MH_REDUCE_mh_enc = mh_enc_pkg.CB_WORDS=16
 
 # A sub-module laid out as its own design (UNIT=mh_fft_bf) takes the parameters of its instance
 # from MH_PARAMS_<module>, in the same form.
