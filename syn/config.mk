@@ -13,28 +13,36 @@ export VERILOG_FILES = $(foreach file,$(MH_UNIT_RTL),$(if $(filter $(basename $(
 export SDC_FILE = $(MH_ROOT)/syn/constraints.sdc
 
 # reduced builds
-# A unit past 40,000 cells is laid out at a reduced size, with counts cut and every datapath and
-# pipeline at its real width and depth. MH_REDUCE_<unit> lists the reductions. NAME=value sets a
-# parameter of the unit's top module. package.NAME=value sets a constant of a package, which is
-# read from a copy in the work folder, and the copy must differ from the package in exactly those
-# lines. The layout uses the reduction and synthesis does not, unless MH_REDUCED says otherwise.
+# MH_REDUCE_<unit> cuts counts of a unit past 40,000 cells for its layout. NAME=value sets a
+# top-module parameter and package.NAME=value a package constant, read from a checked copy in the
+# work folder. Layout applies it, and synthesis only with MH_REDUCED=1.
 MH_REDUCE_mh_ctl = mh_pkg.N_JOB_SLOTS=16 mh_pkg.SLOT_W=4
 MH_REDUCE_mh_fft = mh_fft_pkg.N_PAIRS=2
 MH_REDUCE_mh_demap = mh_pkg.QM_MAX=2
 MH_REDUCE_mh_enc = mh_enc_pkg.CB_WORDS=16
 
-# A sub-module laid out as its own design (UNIT=mh_fft_bf) takes the parameters of its instance
-# from MH_PARAMS_<module>, in the same form.
+# A sub-module laid out as its own design takes the parameters of its instance from
+# MH_PARAMS_<module>, in the same form.
 
 MH_REDUCE = $(if $(filter 1,$(MH_REDUCED)),$(MH_REDUCE_$(UNIT)))
 MH_REDUCE_DIR = $(WORK_HOME)/reduced
 MH_REDUCE_CONSTS = $(foreach item,$(MH_REDUCE),$(if $(findstring .,$(item)),$(item)))
 MH_REDUCE_PKGS = $(sort $(foreach item,$(MH_REDUCE_CONSTS),$(firstword $(subst ., ,$(item)))))
-export VERILOG_TOP_PARAMS = $(subst =, ,$(MH_PARAMS_$(UNIT)) $(filter-out $(MH_REDUCE_CONSTS),$(MH_REDUCE)))
+MH_TOP_PARAMS = $(MH_PARAMS_$(UNIT)) $(filter-out $(MH_REDUCE_CONSTS),$(MH_REDUCE))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(MH_TOP_PARAMS))
 mh_reduce_name = $(firstword $(subst =, ,$(lastword $(subst ., ,$(1)))))
 mh_reduce_value = $(lastword $(subst =, ,$(1)))
 mh_reduce_line = localparam int $(call mh_reduce_name,$(1)) = $(call mh_reduce_value,$(1));
 mh_reduce_sed = -e 's/^( *localparam int $(call mh_reduce_name,$(1)) = )[^;]+;$$/\1$(call mh_reduce_value,$(1));/'
+
+# slang ignores -G for a parameter that the top module does not have, so every name is looked up
+# in the module's file before elaboration
+.PHONY: mh-top-params
+yosys-dependencies: mh-top-params
+mh-top-params:
+	@test -z "$(strip $(MH_TOP_PARAMS))" || { file=$$(grep -lE '^module $(UNIT)( #[(]|$$)' $(MH_RTL)) && \
+	  $(foreach item,$(MH_TOP_PARAMS),grep -Eq '^ *parameter .*\b$(call mh_reduce_name,$(item)) *=' $$file \
+	  || { echo "$(UNIT) has no parameter $(call mh_reduce_name,$(item))"; exit 1; } &&) true; }
 
 $(MH_REDUCE_DIR)/%.sv: $(MH_RTL) $(MH_ROOT)/syn/config.mk
 	@mkdir -p $(@D)
