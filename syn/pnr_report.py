@@ -4,9 +4,11 @@
 Usage: pnr_report.py <work folder> <unit> [reduction ...]
 
 Setup and hold are taken at both corners from 6_corners.rpt, which syn/pnr_corners.tcl writes from
-the final database; setup at the slow corner (WC) and hold at the fast corner (BC) come first. The script exits with status 1 when a report
-is missing or holds a line it cannot read, and with status 2 when the layout misses its sign-off
-rule (an unrouted net, a router DRC violation or a negative setup or hold slack).
+the final database; setup at the slow corner (WC) and hold at the fast corner (BC) come first. Run
+time and peak memory come from the step logs, and the reductions of a reduced build are checked
+against the work folder. The script exits with status 1 when a report or log is missing or holds a
+line it cannot read, and with status 2 when the layout misses its sign-off rule (an unrouted net, a
+router DRC violation or a negative setup or hold slack).
 """
 import json
 import re
@@ -14,9 +16,9 @@ import sys
 from pathlib import Path
 
 SETUP_CORNER = "WC"
+HOLD_CORNER = "BC"
 # steps whose logs a finished layout must have
 STEPS = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
-HOLD_CORNER = "BC"
 
 
 class ReportError(Exception):
