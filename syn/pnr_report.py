@@ -18,7 +18,8 @@ from pathlib import Path
 SETUP_CORNER = "WC"
 HOLD_CORNER = "BC"
 # steps whose logs a finished layout must have
-STEPS = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report")
+STEPS = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route",
+         "6_report")
 
 
 class ReportError(Exception):
@@ -104,7 +105,7 @@ def read_power(path):
 
 
 def read_steps(logs):
-    """Run time and peak memory of every flow step, from the line that the flow ends each log with."""
+    """Run time and peak memory of every flow step, from the line that ends each step log."""
     pattern = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*"
                          r"Peak memory: (\d+)KB\.$")
     # 6_corners.log is the timing run of pnr_corners.tcl, which the flow does not time
@@ -129,7 +130,7 @@ def read_steps(logs):
 
 
 def read_build(work, reductions):
-    """The reductions that pnr.mk passed on, checked against those the work folder was built with."""
+    """The reductions that pnr.mk passed on, checked against those of the work folder."""
     path = work / "reduction.txt"
     if path.is_file():
         recorded = path.read_text().split()
@@ -138,9 +139,11 @@ def read_build(work, reductions):
     else:
         recorded = []
     if recorded != reductions:
-        raise ReportError(f"{path}: built with '{' '.join(recorded)}', reported as '{' '.join(reductions)}'")
+        raise ReportError(f"{path}: built with '{' '.join(recorded)}', "
+                          f"reported as '{' '.join(reductions)}'")
     if work.name.endswith("_reduced") != bool(reductions):
-        raise ReportError(f"{work}: folder name does not match the reductions '{' '.join(reductions)}'")
+        raise ReportError(f"{work}: folder name does not match the reductions "
+                          f"'{' '.join(reductions)}'")
     for item in reductions:
         if "." in item:
             read_text(work / "reduced" / (item.split(".")[0] + ".sv"))
