@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Summarize a finished layout of one unit from the flow's final reports.
 
-Usage: pnr_report.py <work folder> <unit>
+Usage: pnr_report.py <work folder> <unit> [reduction ...]
 
 Setup and hold are taken at both corners from 6_corners.rpt, which syn/pnr_corners.tcl writes from
-the final database; setup at the slow corner (WC) and hold at the fast corner (BC) come first. The script exits with status 1 when a report
-is missing or holds a line it cannot read, and with status 2 when the layout misses its sign-off
-rule (an unrouted net, a router DRC violation or a negative setup or hold slack).
+the final database; setup at the slow corner (WC) and hold at the fast corner (BC) come first. Run
+time and peak memory come from the step logs, and the reductions of a reduced build are checked
+against the work folder. The script exits with status 1 when a report or log is missing or holds a
+line it cannot read, and with status 2 when the layout misses its sign-off rule (an unrouted net, a
+router DRC violation or a negative setup or hold slack).
 """
 import json
 import re
@@ -15,6 +17,9 @@ from pathlib import Path
 
 SETUP_CORNER = "WC"
 HOLD_CORNER = "BC"
+# steps whose logs a finished layout must have
+STEPS = ("1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route",
+         "6_report")
 
 
 class ReportError(Exception):
@@ -99,7 +104,54 @@ def read_power(path):
     return power
 
 
-def summarize(work, unit):
+def read_steps(logs):
+    """Run time and peak memory of every flow step, from the line that ends each step log."""
+    pattern = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*"
+                         r"Peak memory: (\d+)KB\.$")
+    # 6_corners.log is the timing run of pnr_corners.tcl, which the flow does not time
+    paths = sorted(path for path in logs.glob("[1-6]_*.log")
+                   if not path.name.endswith(".tmp.log") and path.name != "6_corners.log")
+    for step in STEPS:
+        read_text(logs / f"{step}.log")
+    seconds = 0.0
+    peak_kb = 0
+    for path in paths:
+        lines = [line for line in read_text(path).splitlines() if line.startswith("Elapsed time:")]
+        if not lines:
+            raise ReportError(f"{path}: no elapsed time line")
+        for line in lines:
+            match = pattern.match(line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line '{line}'")
+            hours, minutes, secs, memory = match.groups()
+            seconds += 3600 * int(hours or 0) + 60 * int(minutes) + float(secs)
+            peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb, len(paths)
+
+
+def read_build(work, reductions):
+    """The reductions that pnr.mk passed on, checked against those of the work folder."""
+    path = work / "reduction.txt"
+    if path.is_file():
+        recorded = path.read_text().split()
+    elif reductions or work.name.endswith("_reduced"):
+        raise ReportError(f"missing report {path}")
+    else:
+        recorded = []
+    if recorded != reductions:
+        raise ReportError(f"{path}: built with '{' '.join(recorded)}', "
+                          f"reported as '{' '.join(reductions)}'")
+    if work.name.endswith("_reduced") != bool(reductions):
+        raise ReportError(f"{work}: folder name does not match the reductions "
+                          f"'{' '.join(reductions)}'")
+    for item in reductions:
+        if "." in item:
+            read_text(work / "reduced" / (item.split(".")[0] + ".sv"))
+    return "build " + ("reduced " + " ".join(reductions) if reductions else "full size")
+
+
+def summarize(work, unit, reductions):
+    build = read_build(work, reductions)
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
 
@@ -123,7 +175,9 @@ def summarize(work, unit):
         "design__instance__area",
     )}
 
-    lines = [f"unit {unit}"]
+    seconds, peak_kb, steps = read_steps(logs)
+
+    lines = [f"unit {unit}", build]
     misses = []
     # setup at the slow corner and hold at the fast one first, then the other two
     for check, corner in (("setup", SETUP_CORNER), ("hold", HOLD_CORNER),
@@ -145,6 +199,9 @@ def summarize(work, unit):
     ]
     for corner in sorted(power):
         lines.append(f"power_{corner}_mw {1e3 * power[corner]:.3f}")
+    lines += [f"run_time_min {seconds / 60:.1f}",
+              f"peak_memory_gb {peak_kb / 1024 / 1024:.2f}",
+              f"step_logs {steps}"]
 
     if drc:
         misses.append("drc")
@@ -155,12 +212,12 @@ def summarize(work, unit):
 
 
 def main():
-    if len(sys.argv) != 3:
+    if len(sys.argv) < 3:
         sys.exit(__doc__)
     work = Path(sys.argv[1])
     unit = sys.argv[2]
     try:
-        lines, misses = summarize(work, unit)
+        lines, misses = summarize(work, unit, sys.argv[3:])
     except ReportError as err:
         print(f"pnr_report: {err}", file=sys.stderr)
         sys.exit(1)

@@ -1,22 +1,31 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= mh_bdm
+export TMPDIR := /tmp
+
+# full size unless MH_REDUCED=1 asks for the reduction of the layout (see config.mk)
+MH_REDUCED ?= 0
+MH_REDUCE := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
+  UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED) print-MH_REDUCE | sed -n 's/^MH_REDUCE: //p')
 # MH_SYNTH_ARGS adds slang arguments (a top parameter such as -G N_ENGINES=4) and MH_SYNTH_TAG
 # names the run's own folder
 MH_SYNTH_TAG ?=
-WORK := $(MH_ROOT)/build/syn/$(UNIT)$(MH_SYNTH_TAG)
+WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(MH_REDUCE),_reduced)$(MH_SYNTH_TAG)
 RESULTS := $(WORK)/results/asap7/$(UNIT)/base
-export TMPDIR := /tmp
 
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
-  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT)
+  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED)
 
 .PHONY: synth synth-netlist synth-libs synth-timing synth-clean
 
 synth: synth-netlist
-	$(MAKE) -f $(MH_ROOT)/syn/synth.mk UNIT=$(UNIT) synth-timing
+	$(MAKE) -f $(MH_ROOT)/syn/synth.mk UNIT=$(UNIT) MH_REDUCED=$(MH_REDUCED) synth-timing
 
+# A work folder keeps the reductions it was built with, because the flow would not rebuild for others.
 synth-netlist:
 	@mkdir -p $(WORK)
+	@test ! -f $(WORK)/reduction.txt || test "$$(cat $(WORK)/reduction.txt)" = "$(MH_REDUCE)" || \
+	  (echo "$(WORK) holds a build with the reductions '$$(cat $(WORK)/reduction.txt)'"; exit 1)
+	echo "$(MH_REDUCE)" > $(WORK)/reduction.txt
 	$(ORFS) synth
 
 synth-libs:
@@ -36,6 +45,8 @@ synth-timing: synth-libs
 	  END { print "cells", cells; printf "area_um2 %.0f\n", area; print "flops", flops; print "macros", macros; \
 	  printf "macro_area_um2 %.0f\n", macro_area }' \
 	  $(WORK)/reports/asap7/$(UNIT)/base/synth_stat.txt >> $(WORK)/summary.txt
+	echo "build $(if $(MH_REDUCE),reduced $(MH_REDUCE),full size)" >> $(WORK)/summary.txt
+	test "$$(cat $(WORK)/reduction.txt)" = "$(MH_REDUCE)"
 	@cat $(WORK)/summary.txt
 
 synth-clean:
