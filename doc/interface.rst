@@ -598,8 +598,13 @@ on the host are listed beside each stage and added to it.
      - bus waits; a ring held full by the host; a halted ring
 
 N is the number of job slots. H, K and R are the bounds that the other units
-must keep. H is the number of cycles that ``mh_chest`` and ``mh_rrec`` may
-hold off a job that ``mh_ctl`` offers. K is the number of cycles after the kill
+must keep. H is the number of cycles by which a job's hand-over to
+``mh_chest`` and ``mh_rrec`` can delay its kill. A job killed while it is
+offered to either unit is withdrawn from that offer in the cycle its kill goes
+out, whether or not the other unit has taken it, so a unit that holds off an
+offer never delays a kill. A unit that takes a job sees the job's kill no
+earlier than two cycles after the take, because the slot is locked in the take
+cycle, so H is at most 2. K is the number of cycles after the kill
 or the result in which a unit may still show the job's slot busy. R is the
 number of cycles the process table may hold off a release. The completion
 queue is full only while the completion writer holds four completions.
@@ -675,9 +680,9 @@ the proofs assume of the other units are shown as follows.
      - shown by
    * - H, hand-over to ``mh_chest`` and ``mh_rrec``
      - 1 cycle
-     - no unit test gives it a figure. ``mh_rrec`` holds off a job while it
-       keeps one waiting, ``mh_chest`` while its estimator is busy or its
-       banks are full.
+     - ``make unit T=ctl`` (offer withdrawal case) sweeps a kill across the
+       cycle in which a held offer is taken: the offer is withdrawn in the
+       kill cycle, or the job is taken and its kill follows two cycles later.
    * - K, busy bit after the kill or result
      - 1 cycle
      - ``make unit T=crc`` requires the slot of a killed job to clear within
