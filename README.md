@@ -31,7 +31,9 @@ The specification is `doc/interface.rst`, the design is described in
   included), one or several code blocks, K = 40 with filler bits, K = 528 and
   1,008 (33 and 63 steps per engine), transmissions longer than the circular
   buffer, HARQ retransmission combining, several jobs on one subframe.
-- The turbo decoder at sixteen engines: run-time parallelism from K, QPP
+- The turbo decoder at sixteen engines in the default build (`N_ENGINES` of
+  `mh_tdec` may be 1, 2, 4, 8 or 16; 4 and 16 are simulated in `make test`,
+  and 2, 4 and 16 synthesized): run-time parallelism from K, QPP
   banking with a crossbar, forward prologue and trained segment ends, early
   stop on the code block or TB CRC, iteration cap, watchdog, parity on the
   input and extrinsic memories, its input memory on one-port macros (one
@@ -85,8 +87,10 @@ The specification is `doc/interface.rst`, the design is described in
   word never written, checked by one shared checker module).
 - SymbiYosys proofs of the bus, the process table, the ring writers, the
   encode hand-over, the release of every HARQ lock on every exit of a job, and
-  four of the five stages of the completion bound: deadline sweep, kill, unit
-  release and completion builder (`dv/formal/README.rst`). The HARQ
+  the five stages of the completion bound: deadline sweep, kill, unit release
+  and completion builder at two job slots, and the completion writer's 8-cycle
+  step on `mh_ctl_cpl` alone for rings of 2 and 4,096 entries with no bound on
+  the bus (`dv/formal/README.rst`). The HARQ
   protocol models run in rumur.
 - 149 deliberate one-line faults across every unit, run as a mutant schema
   (each row behind its own run-time select in a copy of the design).
@@ -149,6 +153,7 @@ taken while other builds shared the cores, so their run times say little.
 | Inverse DFT, idle output at a change of M, jobs back to back | at most 300 cycles | 0 cycles at every step, M = 1 to 100 and back among them | `make unit T=idft` |
 | Demapper against NumPy max-log | | within 1 LSB | `make unit T=demap` |
 | Decoder cycles per block, 16 engines, six iterations, no early stop, back to back | at most 6,134 at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (five other legal tables) | `make unit T=tdec` |
+| Decoder cycles per block, 4 engines, K = 6,144, six iterations, back to back | none (the 400 Mb/s rating is for 16 engines) | 19,431, equal to the fixed-point model at 4 engines in all 50 compared blocks | `make unit T=tdec4` |
 | RTL decoder BLER at 0.43 dB over 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37 blocks), equal to the fixed-point model in every block; float model 9.7 % (29 blocks) | `make bler-rtl` |
 | Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | | 10 % BLER at about 0.43 dB Eb/N0 (1,000 blocks per point) | `make bler-model` |
 | Encoder cycles per block, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 | 3,085 | `make unit T=enc` |
@@ -195,13 +200,13 @@ are not proved equivalent.
   and only the reset check from unknown state runs in Icarus. The reset check
   now treats a slot output beside a valid output as data, so `o_kill_slot` of
   mh_ctl is no longer checked.
-- The completion writer's stage of the completion bound is not proved: its
-  8-cycle step is asserted in every simulation, and its proof
-  (`make -C dv/formal ctl_cpl_step`) is undecided and stays outside `make
-  formal`. No proof counts the whole path of one job, and the proofs run at
-  two job slots. The kill path serves the lowest slot first, so at 64 slots a
+- The completion writer's step is proved on `mh_ctl_cpl` alone
+  (`make -C dv/formal ctl_cpl_step`), not inside `mh_ctl`, and the writer's
+  bound per completion is the sum of these steps, not proved as a whole. No
+  proof counts the whole path of one job, and the `mh_ctl` proofs run at two
+  job slots. The kill path serves the lowest slot first, so at 64 slots a
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
-  builder now serves round-robin, which the two-slot proofs cannot tell from
+  builder serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
 - Coverage was last measured on the design before the last changes of
   mh_idft, mh_ctl and mh_rrec. Six lines and seven branches in mh_crc,
@@ -236,9 +241,12 @@ are not proved equivalent.
   57 % of phases (largest error 1.01 LSB, mean +0.24 LSB) because of its
   quarter-wave table at 2^-15 and the double rounding; the unit test bounds it.
 - The decoder's macro count grew from 107 to 277 because the RAM view picks
-  small macros for the 73-bit input words. Only `N_ENGINES = 16` has been
-  simulated; below 16 engines the systematic copy and the extrinsic memory are
-  deeper than the one-read-one-write view allows.
+  small macros for the 73-bit input words. No engine count gives the decoder
+  a reduced layout of 25,000 to 40,000 cells: 2 and 4 engines synthesize to
+  about 124,000 cells, because the sequencer's written flags (2 x 6,144 / N
+  flip-flops) and the QPP seed of every window grow as the engine count falls.
+  Below 16 engines the systematic copy and the extrinsic memory sit in
+  register-file columns up to 24 high with at most 36 of 64 bits used.
 - The synthesis views assume that a macro holds its read data while idle or
   writing; the platform's own macro models drive X then.
 - The encoder selects about 11.6 bits per cycle, so a K = 6,144 block with more
