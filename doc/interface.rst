@@ -77,8 +77,10 @@ aligned. The two upper ID bits name the requester (0 control, 1 HARQ, 2
 output, 3 encoder), so responses may return in any order between requesters.
 Within one requester, responses to one ID return in order.
 
-Build and size parameters
--------------------------
+Build parameters and sizes
+--------------------------
+
+``mh_bdm`` has two parameters, one for each part that a build can leave out.
 
 .. list-table::
    :header-rows: 1
@@ -92,9 +94,18 @@ Build and size parameters
    * - ``ENABLE_ENC``
      - 1
      - 0 removes the encoder; encode descriptors are ILLEGAL
+
+The sizes below are constants of ``mh_pkg`` and are the same in every build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - value
+     - meaning
    * - ``N_ENGINES``
      - 16
-     - turbo decoder engines (power of two)
+     - turbo decoder engines
    * - ``N_PROCESSES``
      - 2048
      - HARQ processes
@@ -102,7 +113,7 @@ Build and size parameters
      - 64
      - job slots
 
-The ``BUILD`` register reports the parameters.
+The ``BUILD`` register reports both parameters and the three sizes.
 
 Carrier streams
 ---------------
@@ -364,7 +375,50 @@ A completion is one 32-byte beat.
      - ``TIME`` when the completion was queued
 
 The ``TAG`` of the descriptor is not repeated; the host matches completions by
-``DESC_INDEX``.
+``DESC_INDEX``. ``DESC_INDEX`` holds the 13-bit ring index (see Rings), so its
+bits 31:29 are 0. Bits not listed in the table, and all of word 7, are written
+as 0.
+
+The fields that carry a value depend on how the job ended. A field marked 0 is
+written as 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - descriptor rejected (ILLEGAL, PROCESS_BUSY, DESC_ERROR)
+     - decode job killed
+     - decode job ended by its result
+   * - ``STATUS``, ``DESC_INDEX``, ``FINISH_TIME``
+     - set
+     - set
+     - set
+   * - ``SLOT``
+     - 0
+     - job slot
+     - job slot
+   * - ``HARQ_PROC``, ``SUBFRAME``
+     - from the descriptor, 0 for DESC_ERROR
+     - from the descriptor
+     - from the descriptor
+   * - ``NUM_CB``
+     - 0
+     - C
+     - C
+   * - ``FLAGS``
+     - RETRIED only
+     - as they occurred, ALL_ZERO 0
+     - as they occurred
+   * - ``CB_CRC_OK``, ``MAX_ITER``
+     - 0
+     - 0
+     - from the decode
+   * - ``NOISE_VAR``, ``TIMING_OFFSET``
+     - 0
+     - the estimates if the front end made them before the kill, else 0
+     - the estimates
+
+The fields of an encode job are given in section Encode jobs.
 
 ``NOISE_VAR`` and ``TIMING_OFFSET`` are the estimates defined in "Front-end
 formats", section Estimation. Against that definition evaluated in double
@@ -463,13 +517,30 @@ and ``CPL_PROD``. While ``CTRL.ENABLE`` is set and a job slot is free, the block
 reads descriptors in ring order, one 32-byte read each, and advances
 ``DESC_CONS`` after each read returns. A read that returns an error consumes
 the entry and completes it as DESC_ERROR with ``SLOT`` 0, and the job takes no
-slot and touches no process. Completions are written in the order
-in which jobs finish, each to entry ``CPL_PROD``, only while the ring is not
-full. ``CPL_PROD`` advances over an entry only after its write response is
-OKAY. Up to four completion writes can be outstanding. A write that returns
-an error is retried up to four times; when all fail the completion ring halts
-with the completion held, ``STATUS.CPL_HALTED`` and its interrupt cause are
-set, and ``CTRL.RESUME`` restarts it with the held completion.
+slot and touches no process. Clearing ``CTRL.ENABLE`` stops new reads. The
+reads already issued, at most four, still return, advance ``DESC_CONS`` and
+are admitted or rejected as usual.
+
+Completions take ring entries in the order in which jobs finish, each the
+entry after the previous one. A completion is written only while its entry
+does not hold a completion that the host has not consumed. The writer holds up
+to four completions and their writes can be outstanding together, so an entry
+past ``CPL_PROD`` may already hold its completion, or be written again after
+an error. ``CPL_PROD`` advances in ring order, over an entry only after the
+write of that entry was answered OKAY, and the host reads only the entries
+from ``CPL_CONS`` up to ``CPL_PROD``. A write answered with an error is
+repeated up to four times, five writes in all. When the fifth fails, the
+completion ring halts with every held completion kept, ``STATUS.CPL_HALTED``
+and ``IRQ_STATUS.CPL_HALT`` are set, and ``CTRL.RESUME`` restarts the writes
+of the held completions with a fresh count. ``RESUME`` written while the ring
+is not halted has no effect.
+
+The base and size registers of both rings must be written before
+``CTRL.ENABLE`` is first set after reset, with ``n`` from 1 to 12. The indices
+``DESC_CONS`` and ``CPL_PROD`` are cleared only by reset, so a later change of
+a size is not supported. A base may also be changed later, while
+``CTRL.ENABLE`` is clear and every posted descriptor has its completion
+published, and the next entry then uses the new base.
 
 A completion is written only after every output write and HARQ write-back of
 the job has been acknowledged.
@@ -509,6 +580,12 @@ memory is idle.
 
 Decoder capacity
 ~~~~~~~~~~~~~~~~
+
+The decoder runs ``P`` engines on a code block, the largest power of two up
+to ``N_ENGINES`` that divides ``K`` and leaves ``M = K/P`` of at least 32
+steps per engine. A ``QPP`` entry is contention-free at ``P`` when, for every
+``t`` from 0 to ``M - 1``, the values ``floor(pi(jM + t) / M)`` for ``j`` from
+0 to ``P - 1`` are all different.
 
 A code block holds the turbo decoder for the number of cycles below when
 blocks of one size follow each other at six iterations without early stop.
@@ -685,7 +762,8 @@ the proofs assume of the other units are shown as follows.
    * - R, process table release
      - 1 cycle
      - no test or proof. ``mh_harq_table`` holds off a release only while its
-       second pipeline stage holds an access or a mark arrives.
+       second pipeline stage holds an access or a mark arrives. Once a release
+       is accepted, the lock proof shows the entry unlocked within 3 cycles.
    * - A, W and B, bus
      - none in the writer-step proof, which does not count bus waits
      - ``mh_bus`` is proved to return responses in the next cycle, but the
@@ -710,7 +788,10 @@ An admitted encode job takes a job slot but no HARQ process, and it does not
 wait for a subframe. Encode jobs reach the encoder in ring order, and a decode
 job never waits for an encode job. A bad or stale subframe never ends an
 encode job. The deadline and ``ABORT`` of its carrier end it as they end a
-decode job, with LATE or ABORTED and the same 4,000-cycle bound.
+decode job, with LATE or ABORTED and the same 4,000-cycle bound. A waiting
+encode job is handed to the encoder within 4 cycles while the encoder and the
+job record memory in ``mh_ctl`` are free, unless a kill comes first. This is
+proved at four job slots (Formal proofs, section Results).
 
 .. list-table::
    :header-rows: 1
@@ -798,11 +879,20 @@ A flush or disable followed by enable while a job owns the entry therefore
 still leaves the entry EMPTY, so the next job with the same ``NDI`` runs as
 NEW with NO_STORED_DATA.
 
+When a command has been carried out, ``PROC_STATUS.BUSY`` clears,
+``IRQ_STATUS.PROC_DONE`` is set and ``PROC_STATUS`` and ``PROC_TB_SIZE`` show
+the entry as the command left it. A read therefore shows the entry unchanged,
+and flush, disable and enable show their result.
+
 Acquires reach the process table in descriptor ring order. A host command is
 ordered against them where it reaches the table, so a flush written after a
 retransmission was admitted marks the entry for invalidation and does not
-change that job's mode. NDI must be toggled for a new transport block against
-the last job of the process that was granted; a job rejected with
+change that job's mode. Requests that reach the table in the same cycle are
+taken in this order: an error mark from a HARQ fetch, a release, an acquire,
+then a host command. A job releases its process before its completion is
+queued, so a descriptor or command that the host writes after reading the
+completion finds the entry released. NDI must be toggled for a new transport
+block against the last job of the process that was granted; a job rejected with
 PROCESS_BUSY or ILLEGAL does not count, because the process never saw it. A
 host that toggles NDI twice while one of the two jobs is rejected makes a new
 block look like a retransmission of the stored one, and the block cannot tell.
@@ -845,9 +935,16 @@ Registers
 
 All registers are 32 bits at 32-bit aligned byte addresses. Access types are
 RW, RO, W (write only, reads 0), W1C (write one to clear) and W1S (write one
-to start, reads 0).
-Unused bits read 0. A read of an unmapped address returns 0 with OKAY, a
-write to it is ignored.
+to start, reads 0). Unused bits read 0, address bits 1:0 are ignored and no
+read has a side effect. A read of an unmapped address returns 0 with OKAY, and
+a write to it or to an RO register is ignored.
+
+The slave serves one write and one read at a time, and takes a write when its
+address and data are both valid. Every response is OKAY. Write strobes select
+the bytes that a write changes, and a W1C or W1S bit acts only when its byte
+is strobed. A write to ``PROC_CMD`` starts a command whatever its strobes,
+with the bits of unstrobed bytes taken as 0. Carrier ``c`` (0 to 3) has its
+registers at ``0x0080 + 0x20*c``.
 
 .. list-table::
    :header-rows: 1
@@ -865,7 +962,7 @@ write to it is ignored.
    * - 0x0004
      - ``BUILD``
      - RO
-     - parameters
+     - 0x400B1003 in the default build
      - bit 0 ``ENABLE_256QAM``, bit 1 ``ENABLE_ENC``, bits 12:8 ``N_ENGINES``, bits 23:16 log2 of ``N_PROCESSES``, bits 31:24 ``N_JOB_SLOTS``
    * - 0x0008
      - ``CTRL``
@@ -875,7 +972,7 @@ write to it is ignored.
    * - 0x000C
      - ``STATUS``
      - RO
-     - 0
+     - 0x00000004
      - bit 0 ``INIT_DONE``, bit 1 ``CPL_HALTED``, bit 2 ``IDLE`` (no job in a slot)
    * - 0x0010
      - ``IRQ_STATUS``
@@ -996,42 +1093,42 @@ write to it is ignored.
      - ``PARITY_INJECT``
      - RW
      - 0
-     - bits 1:0 memory (0 staging, 1 decoder input, 2 extrinsic), bit 8 arm; the next write to that memory stores flipped parity, then bit 8 clears
-   * - 0x0080 + 0x20c
+     - bits 1:0 memory (0 staging, 1 decoder input, 2 extrinsic, 3 none), bit 8 arm; the next write to that memory stores flipped parity, then bit 8 clears; with memory 3, bit 8 clears at once
+   * - 0x0080 + 0x20*c
      - ``CAR_CTRL``
      - RW, W1S
      - 0
      - bit 0 ``ENABLE``, bit 1 ``ABORT`` (W1S)
-   * - 0x0084 + 0x20c
+   * - 0x0084 + 0x20*c
      - ``CAR_CP``
      - RW
      - 0x009000A0
      - bits 8:0 ``CP_LONG``, bits 24:16 ``CP_SHORT``
-   * - 0x0088 + 0x20c
+   * - 0x0088 + 0x20*c
      - ``CAR_TOFF``
      - RW
      - 0
      - bits 10:0, signed ``TOFF``
-   * - 0x008C + 0x20c
+   * - 0x008C + 0x20*c
      - ``CAR_NCO``
      - RW
      - 0
      - ``NCO_FREQ``
-   * - 0x0090 + 0x20c
+   * - 0x0090 + 0x20*c
      - ``CAR_GAP``
      - RW
      - 0x0100
      - bits 15:0, underrun gap in cycles
-   * - 0x0094 + 0x20c
+   * - 0x0094 + 0x20*c
      - ``CAR_STATUS``
      - W1C
      - 0
      - bit 0 ``OVERRUN``, bit 1 ``UNDERRUN``
-   * - 0x0098 + 0x20c
+   * - 0x0098 + 0x20*c
      - ``CAR_SUBFRAME``
      - RO
      - 0
-     - bits 9:0 last subframe number loaded from a marker, bit 16 valid
+     - bits 9:0 last subframe number loaded from a marker, bit 16 set by the first marker received while the carrier is enabled, cleared only by reset
    * - 0x0100
      - ``STAT_JOBS``
      - RO
@@ -1076,12 +1173,12 @@ write to it is ignored.
      - ``RV_COL[v]``
      - RW
      - not reset
-     - bits 6:0, start column of redundancy version ``v`` (0 to 95)
+     - bits 6:0, start column of redundancy version ``v``, below 96
    * - 0x0280 + 4i
      - ``COLPERM[i]``
      - RW
      - not reset
-     - bits 4:0, column permutation, 32 entries
+     - bits 4:0, column permutation, 32 entries that hold 0 to 31 once each
    * - 0x0300 + 4i
      - ``SEED[i]``
      - RW
@@ -1097,7 +1194,13 @@ The block size of index ``i`` is ``40 + 8i`` for ``i < 60``, ``528 + 16(i - 60)`
 for ``i < 92``, ``1056 + 32(i - 92)`` for ``i < 124`` and ``2112 + 64(i - 124)``
 otherwise. The CRC polynomial registers reset to the LTE polynomials and the
 start values to all ones; the other tables hold unknown values after reset and
-must be written before ``CTRL.ENABLE`` is set.
+must be written before ``CTRL.ENABLE`` is set. Each ``QPP`` entry must make
+``pi`` a permutation of 0 to ``K - 1`` that is contention-free at the number of
+engines used for that ``K`` (Decoder capacity). The outputs of a job that uses
+a table entry outside these rules are undefined.
+
+The statistics counters count up by one per event, wrap at 2^32 and are
+cleared only by reset.
 
 Every CRC, computed or checked, starts from the start value of its
 polynomial: the TB CRC over the TB bits and the code block CRC over the
@@ -1124,11 +1227,15 @@ Concurrent requests
   lane at once and drops the partial symbol; symbols already complete in the
   ring still go to the FFT.
 * ``ABORT`` kills every job of the carrier that is in a slot at the time of
-  the write, each with ABORTED.
-  A job whose deadline passed less than one sweep of the slot table (about
-  65 cycles) before the write may complete LATE or ABORTED, because the
-  deadline sweep registers a passed deadline up to that late. A job whose
-  deadline passed earlier completes LATE.
+  the write, each with ABORTED. A job whose deadline passed less than one
+  sweep of the slot table (N + 1 = 65 cycles, see Completion bound) before the
+  write may complete LATE or ABORTED, because the deadline sweep registers a
+  passed deadline up to that late. A job whose deadline passed earlier
+  completes LATE.
+* A write of one to an ``IRQ_STATUS`` or ``CAR_STATUS`` bit in the cycle in
+  which its event sets it again leaves the bit set. A write to
+  ``PARITY_INJECT`` in the cycle in which the block clears ``ARM`` keeps the
+  written value.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
   fetch. A value more than the ring size ahead of ``DESC_CONS`` is not checked.
   ``CPL_CONS`` may be written at any time and frees entries at once.
@@ -1155,6 +1262,35 @@ Tables are not reset.
 Interrupts
 ----------
 
-``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. ``CPL`` is set
-whenever a completion is written, ``PROC_DONE`` when a process command
-finishes, and the others as named.
+``o_irq`` is a register. It is high from the cycle after ``IRQ_STATUS &
+IRQ_ENABLE`` becomes non-zero until the cycle after it becomes zero again. The
+causes are set as follows and stay set until the host clears them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - set when
+   * - 0
+     - ``CPL``
+     - ``CPL_PROD`` passes a completion
+   * - 1
+     - ``CPL_HALT``
+     - the completion ring halts after the fifth failed write of a completion
+   * - 2
+     - ``OVERRUN``
+     - a carrier sets ``CAR_STATUS.OVERRUN``
+   * - 3
+     - ``UNDERRUN``
+     - a carrier sets ``CAR_STATUS.UNDERRUN``
+   * - 4
+     - ``PARITY``
+     - a parity error is found in a soft-value memory
+   * - 5
+     - ``PROC_DONE``
+     - a process command has been carried out
+   * - 6
+     - ``DESC_ERROR``
+     - a descriptor whose read returned an error reaches admission, before its
+       completion is written
