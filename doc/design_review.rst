@@ -215,7 +215,7 @@ names the test or run that covers each case, or says that none does yet.
      - Random traffic, seed 14: a job of 1,665 bytes in three code blocks completes OK with every CRC passing, but its last two output beats differ from the model. mh_crc packs two TB bytes a cycle and writes one beat a cycle; when the first byte fills a beat and the second is the last TB byte, two beats complete together and the first is lost.
      - serious
      - The second beat completed in the same cycle waits in a one-beat tail register and is written in the next cycle; assertions check that the tail never meets another write.
-     - ``make unit T=crc`` (two jobs of that geometry, one with its last burst split at a page end), ``make top T=random_14 NAME=random_14``
+     - ``make unit T=crc`` (two jobs of that geometry, one with its last burst split at a page end), ``make top T=random_14 NAME=random_14`` (a named random case, run by hand, not in the CI test list)
    * - C13
      - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
      - serious
