@@ -1245,6 +1245,13 @@ Concurrent requests
 * Two jobs never access one HARQ buffer at once, because a process has one
   owner. A job's fetch starts after the previous owner's release, which
   follows all its write responses.
+* The block reads descriptor entries, HARQ buffers and the input areas of
+  encode jobs, and writes completion entries, HARQ buffers and output areas.
+  The host writes a descriptor entry before it moves ``DESC_PROD`` over it and
+  changes it again only after ``DESC_CONS`` has passed it. Where the output or
+  input area of a job in flight overlaps another job's area, a ring or the
+  HARQ window, the accesses reach memory in no defined order and the contents
+  of the overlap are undefined.
 
 Reset
 -----
