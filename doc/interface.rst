@@ -532,8 +532,9 @@ from ``CPL_CONS`` up to ``CPL_PROD``. A write answered with an error is
 repeated up to four times, five writes in all. When the fifth fails, the
 completion ring halts with every held completion kept, ``STATUS.CPL_HALTED``
 and ``IRQ_STATUS.CPL_HALT`` are set, and ``CTRL.RESUME`` restarts the writes
-of the held completions with a fresh count. ``RESUME`` written while the ring
-is not halted has no effect.
+of the held completions. A completion whose fifth write failed then starts a
+new count of five. ``RESUME`` written while the ring is not halted has no
+effect.
 
 The base and size registers of both rings must be written before
 ``CTRL.ENABLE`` is first set after reset, with ``n`` from 1 to 12. The indices
@@ -1260,9 +1261,10 @@ Reset
 low, every ready and valid output is low. After it rises, registers hold
 their reset values and every job, slot and HARQ lock is gone. The block then
 clears the process table and the staging buffers, which takes about 2,100
-cycles, and sets ``STATUS.INIT_DONE``. Until then no descriptor is fetched, no
-process command is taken and no master request is issued, although register
-accesses are served from the first cycle after reset. Responses to master
+cycles, and sets ``STATUS.INIT_DONE``. Until then no descriptor is fetched and
+no master request is issued, and a ``PROC_CMD`` write is dropped without
+setting ``PROC_STATUS.BUSY``, although register accesses are served from the
+first cycle after reset. Responses to master
 requests issued before the reset must not be returned by the memory after it.
 Tables are not reset.
 
