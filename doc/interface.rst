@@ -944,8 +944,8 @@ The slave serves one write and one read at a time, and takes a write when its
 address and data are both valid. Every response is OKAY. Write strobes select
 the bytes that a write changes, and a W1C or W1S bit acts only when its byte
 is strobed. A write to ``PROC_CMD`` starts a command whatever its strobes,
-with the bits of unstrobed bytes taken as 0. Carrier ``c`` (0 to 3) has its
-registers at ``0x0080 + 0x20*c``.
+with the bits of unstrobed bytes taken as 0. In the table, ``c`` is the
+carrier (0 to 3).
 
 .. list-table::
    :header-rows: 1
