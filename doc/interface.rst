@@ -1238,7 +1238,9 @@ Concurrent requests
   ``PARITY_INJECT`` in the cycle in which the block clears ``ARM`` keeps the
   written value.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
-  fetch. A value more than the ring size ahead of ``DESC_CONS`` is not checked.
+  fetch. It must stay below ``2^(n+1)`` and at most the ring size ahead of
+  ``DESC_CONS``. Other values are not checked and make the block read entries
+  that were not posted.
   ``CPL_CONS`` may be written at any time and frees entries at once.
 * Host process commands and job accesses to one entry are taken in the order
   they reach the process table, with the outcomes given above. A command
