@@ -1,7 +1,11 @@
 module mh_idft
   import mh_pkg::*;
   import mh_idft_pkg::*;
-(
+#(
+    // Fewer stages than IDFT_STAGES give a reduced build for layout only, which no longer
+    // computes the transform.
+    parameter int STAGES = IDFT_STAGES
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_eq_valid,
@@ -43,8 +47,23 @@ module mh_idft
     logic last;
   } out_t;
 
+  // input register
+  // Elements wait in a two-entry buffer, so that the room check of stage 0 and the slot epochs
+  // start from flip-flops. A kill drops the buffered elements of its slot, as it would have
+  // found them already taken into the stage buffer.
+  logic [1:0] skid_valid_r;
+  eq_re_t skid_data_r[2];
+  logic skid_ready_r;
+  logic port_keep;
+  logic [1:0] skid_keep;
+  logic [1:0] skid_valid_nxt;
+  eq_re_t skid_data_nxt[2];
+  logic in_head_valid;
+  eq_re_t in_head;
+
   // input side, written in natural order into the first stage buffer
   logic in_ready;
+  logic in_take;
   logic in_fire;
   logic [IDFT_ADDR_W-1:0] in_index_r;
   logic [SLOT_W-1:0] in_slot_r;
@@ -57,12 +76,63 @@ module mh_idft
   logic meta_full;
   idft_wr_t in_wr;
 
-  assign o_eq_ready = in_ready && !meta_full && !in_abort_r;
-  assign in_fire = i_eq_valid && o_eq_ready;
+  assign o_eq_ready = skid_ready_r;
+  assign port_keep = i_eq_valid && skid_ready_r && !(i_kill_valid && (i_kill_slot == i_eq.slot));
+  assign in_head_valid = skid_valid_r[0];
+  assign in_head = skid_data_r[0];
+
+  for (genvar e = 0; e < 2; e++) begin : g_skid_keep
+    assign skid_keep[e] = skid_valid_r[e] && !(e == 0 && in_fire) &&
+        !(i_kill_valid && (i_kill_slot == skid_data_r[e].slot));
+  end
+
+  // kept entries move to the front, in arrival order
+  always_comb begin
+    skid_valid_nxt   = '0;
+    skid_data_nxt[0] = skid_data_r[0];
+    skid_data_nxt[1] = skid_data_r[1];
+    if (skid_keep[0]) begin
+      skid_valid_nxt[0] = 1'b1;
+      if (skid_keep[1]) begin
+        skid_valid_nxt[1] = 1'b1;
+      end else if (port_keep) begin
+        skid_valid_nxt[1] = 1'b1;
+        skid_data_nxt[1]  = i_eq;
+      end
+    end else if (skid_keep[1]) begin
+      skid_valid_nxt[0] = 1'b1;
+      skid_data_nxt[0]  = skid_data_r[1];
+      if (port_keep) begin
+        skid_valid_nxt[1] = 1'b1;
+        skid_data_nxt[1]  = i_eq;
+      end
+    end else if (port_keep) begin
+      skid_valid_nxt[0] = 1'b1;
+      skid_data_nxt[0]  = i_eq;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_valid_r <= '0;
+      skid_ready_r <= 1'b0;
+    end else begin
+      skid_valid_r <= skid_valid_nxt;
+      skid_ready_r <= !skid_valid_nxt[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    skid_data_r[0] <= skid_data_nxt[0];
+    skid_data_r[1] <= skid_data_nxt[1];
+  end
+
+  assign in_take = in_ready && !meta_full && !in_abort_r;
+  assign in_fire = in_head_valid && in_take;
   assign abort_fire = in_abort_r && in_ready && !meta_full;
   assign kill_in = i_kill_valid &&
-      (i_kill_slot == ((in_fire && i_eq.first) ? i_eq.slot : in_slot_r));
-  assign in_partial = in_fire ? !i_eq.last : (in_index_r != '0);
+      (i_kill_slot == ((in_fire && in_head.first) ? in_head.slot : in_slot_r));
+  assign in_partial = in_fire ? !in_head.last : (in_index_r != '0);
 
   // a symbol cut short by a kill is closed with one write to its last address, so that the
   // stage buffers keep their framing, and it leaves the unit as a killed symbol
@@ -74,10 +144,10 @@ module mh_idft
       in_wr.data = '0;
     end else begin
       in_wr.addr = in_index_r;
-      in_wr.num_rb = i_eq.num_rb;
-      in_wr.sym_last = i_eq.last;
-      in_wr.data.re = IDFT_DATA_W'(i_eq.re) <<< IDFT_GUARD;
-      in_wr.data.im = IDFT_DATA_W'(i_eq.im) <<< IDFT_GUARD;
+      in_wr.num_rb = in_head.num_rb;
+      in_wr.sym_last = in_head.last;
+      in_wr.data.re = IDFT_DATA_W'(in_head.re) <<< IDFT_GUARD;
+      in_wr.data.im = IDFT_DATA_W'(in_head.im) <<< IDFT_GUARD;
     end
   end
 
@@ -90,15 +160,15 @@ module mh_idft
       in_abort_r  <= 1'b0;
     end else begin
       if (in_fire) begin
-        in_index_r <= i_eq.last ? '0 : in_index_r + 1'b1;
-        if (i_eq.first) begin
-          in_slot_r   <= i_eq.slot;
-          in_num_rb_r <= i_eq.num_rb;
+        in_index_r <= in_head.last ? '0 : in_index_r + 1'b1;
+        if (in_head.first) begin
+          in_slot_r   <= in_head.slot;
+          in_num_rb_r <= in_head.num_rb;
         end
       end
       if (abort_fire) in_index_r <= '0;
 
-      if (in_fire && i_eq.first) in_killed_r <= kill_in;
+      if (in_fire && in_head.first) in_killed_r <= kill_in;
       else if (kill_in) in_killed_r <= 1'b1;
 
       if (abort_fire) in_abort_r <= 1'b0;
@@ -107,15 +177,15 @@ module mh_idft
   end
 
   // stage cascade
-  logic [IDFT_STAGES:0] chain_valid;
-  logic [IDFT_STAGES:0] chain_ready;
-  idft_wr_t chain_wr[IDFT_STAGES+1];
+  logic [STAGES:0] chain_valid;
+  logic [STAGES:0] chain_ready;
+  idft_wr_t chain_wr[STAGES+1];
 
-  assign chain_valid[0] = (i_eq_valid && !in_abort_r && !meta_full) || abort_fire;
+  assign chain_valid[0] = (in_head_valid && !in_abort_r && !meta_full) || abort_fire;
   assign chain_wr[0] = in_wr;
   assign in_ready = chain_ready[0];
 
-  for (genvar s = 0; s < IDFT_STAGES; s++) begin : g_stage
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
     mh_idft_stage #(
         .STAGE(s)
     ) u_stage (
@@ -138,9 +208,9 @@ module mh_idft
   mh_idft_out u_out (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(chain_valid[IDFT_STAGES]),
-      .o_wr_ready(chain_ready[IDFT_STAGES]),
-      .i_wr      (chain_wr[IDFT_STAGES]),
+      .i_wr_valid(chain_valid[STAGES]),
+      .o_wr_ready(chain_ready[STAGES]),
+      .i_wr      (chain_wr[STAGES]),
       .o_valid   (reorder_valid),
       .i_ready   (reorder_ready),
       .o_re      (reorder_out.re),
@@ -201,15 +271,15 @@ module mh_idft
   logic head_killed;
 
   assign meta_full = (meta_count_r == (META_PTR_W + 1)'(META_DEPTH));
-  assign meta_push = (in_fire && i_eq.last) || abort_fire;
+  assign meta_push = (in_fire && in_head.last) || abort_fire;
   assign push_dead = in_killed_r || kill_in || abort_fire;
 
-  assign meta_in.slot = in_abort_r ? in_slot_r : i_eq.slot;
-  assign meta_in.modulation = i_eq.modulation;
-  assign meta_in.c_init = i_eq.c_init;
-  assign meta_in.symbol = i_eq.symbol;
-  assign meta_in.last_job = i_eq.last_job;
-  assign meta_in.mu = i_eq.mu;
+  assign meta_in.slot = in_abort_r ? in_slot_r : in_head.slot;
+  assign meta_in.modulation = in_head.modulation;
+  assign meta_in.c_init = in_head.c_init;
+  assign meta_in.symbol = in_head.symbol;
+  assign meta_in.last_job = in_head.last_job;
+  assign meta_in.mu = in_head.mu;
 
   assign push_entry.meta = meta_in;
   assign push_entry.epoch = epoch_r[meta_in.slot];
@@ -321,6 +391,9 @@ module mh_idft
   always_comb begin
     for (int i = 0; i < N_JOB_SLOTS; i++) o_busy[i] = (live_r[i] != '0);
     if ((in_index_r != '0) && !in_killed_r && !in_abort_r) o_busy[in_slot_r] = 1'b1;
+    for (int e = 0; e < 2; e++) begin
+      if (skid_valid_r[e]) o_busy[skid_data_r[e].slot] = 1'b1;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -362,13 +435,16 @@ module mh_idft
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !epoch_clash);
   a_in_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_fire |-> i_eq.first == (in_index_r == '0));
+      in_fire |-> in_head.first == (in_index_r == '0));
   a_in_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_fire |-> i_eq.last == (in_index_r == IDFT_ADDR_W'(12 * int'(i_eq.num_rb) - 1)));
+      in_fire |-> in_head.last == (in_index_r == IDFT_ADDR_W'(12 * int'(in_head.num_rb) - 1)));
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_eq_valid && !o_eq_ready && !i_kill_valid |=> i_eq_valid);
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(skid_keep[0] && skid_keep[1] && port_keep));
   a_meta_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_push |-> !meta_full);
   a_meta_ahead :
