@@ -174,16 +174,21 @@ module mh_idft_stage
   end
 
   // collect a group, then hold it while its outputs are formed
+  // Only the first address, the address stride and the phase increment of a group are kept,
+  // because element k2 of a group sits at k2 strides from the first and turns by k2 increments.
   idft_cplx_t collect_x_r[R_MAX-1];
-  logic [A_W-1:0] collect_addr_r[R_MAX-1];
-  logic [P_W-1:0] collect_phase_r[R_MAX-1];
+  logic [A_W-1:0] collect_addr_r;
+  logic [A_W-1:0] collect_stride_r;
+  logic [P_W-1:0] collect_increment_r;
   idft_cplx_t hold_x_r[R_MAX];
-  logic [A_W-1:0] hold_addr_r[R_MAX];
-  logic [P_W-1:0] hold_phase_r[R_MAX];
+  logic [A_W-1:0] hold_addr_r;
+  logic [A_W-1:0] hold_stride_r;
+  logic [P_W-1:0] hold_increment_r;
   logic [2:0] hold_radix_r;
   logic hold_sym_last_r;
   logic [6:0] hold_num_rb_r;
   logic [2:0] hold_index_r;
+  logic [A_W-1:0] tag_stride;
   logic collect;
   logic load;
   logic emit;
@@ -193,28 +198,28 @@ module mh_idft_stage
   assign load = adv && tag_valid_r && tag_group_end_r;
   assign emit = adv && hold_active_r;
   assign emit_end = (hold_index_r == hold_radix_r - 1'b1);
+  assign tag_stride = tag_addr_r - collect_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (collect) begin
       collect_x_r[tag_k2_r[1:0]] <= rd_data;
-      collect_addr_r[tag_k2_r[1:0]] <= tag_addr_r;
-      collect_phase_r[tag_k2_r[1:0]] <= tag_phase_r;
+      if (tag_k2_r == 3'd0) collect_addr_r <= tag_addr_r;
+      if (tag_k2_r == 3'd1) begin
+        collect_stride_r <= tag_stride;
+        collect_increment_r <= tag_phase_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
       for (int i = 0; i < R_MAX; i++) begin
-        if (i == int'(tag_k2_r)) begin
-          hold_x_r[i] <= rd_data;
-          hold_addr_r[i] <= tag_addr_r;
-          hold_phase_r[i] <= tag_phase_r;
-        end else if (i < R_MAX - 1) begin
-          hold_x_r[i] <= collect_x_r[i];
-          hold_addr_r[i] <= collect_addr_r[i];
-          hold_phase_r[i] <= collect_phase_r[i];
-        end
+        if (i == int'(tag_k2_r)) hold_x_r[i] <= rd_data;
+        else if (i < R_MAX - 1) hold_x_r[i] <= collect_x_r[i];
       end
+      hold_addr_r <= (tag_k2_r == 3'd0) ? tag_addr_r : collect_addr_r;
+      hold_stride_r <= (tag_k2_r == 3'd1) ? tag_stride : collect_stride_r;
+      hold_increment_r <= (tag_k2_r == 3'd1) ? tag_phase_r : collect_increment_r;
       hold_radix_r <= tag_radix_r;
       hold_sym_last_r <= tag_sym_last_r;
       hold_num_rb_r <= tag_num_rb_r;
@@ -253,8 +258,9 @@ module mh_idft_stage
   logic signed [IDFT_COEF_W-1:0] tw_im;
   logic [P_W-1:0] emit_phase_r;
 
+  // the outputs of a group leave on consecutive advancing cycles
   always_ff @(posedge i_clk) begin
-    if (adv) emit_phase_r <= hold_phase_r[hold_index_r];
+    if (adv) emit_phase_r <= (hold_index_r == '0) ? '0 : emit_phase_r + hold_increment_r;
   end
 
   mh_idft_twiddle u_twiddle (
@@ -278,7 +284,7 @@ module mh_idft_stage
 
   always_ff @(posedge i_clk) begin
     if (adv) begin
-      pipe_addr_r[0] <= hold_addr_r[hold_index_r];
+      pipe_addr_r[0] <= (hold_index_r == '0) ? hold_addr_r : pipe_addr_r[0] + hold_stride_r;
       pipe_sym_last_r[0] <= hold_sym_last_r && emit_end;
       pipe_num_rb_r[0] <= hold_num_rb_r;
       for (int i = 1; i < LAT; i++) begin
