@@ -1,7 +1,10 @@
 module mh_idft_bfly
   import mh_idft_pkg::*;
   import mh_idft_table_pkg::*;
-(
+#(
+    // bit r set for every radix r that the instance is given
+    parameter logic [IDFT_RADIX_MAX:1] RADICES = '1
+) (
     input  logic             i_clk,
     input  logic             i_en,
     input  logic       [2:0] i_radix,
@@ -100,6 +103,51 @@ module mh_idft_bfly
     end
   end
 
+  // A product whose coefficient is 0, +-1 or +-1/2 for every radix of the instance is formed
+  // by shifts, which gives the same value as the multiplier.
+  localparam int UNIT = 1 << IDFT_COEF_FRAC;
+
+  function automatic logic coef_simple(input int which);
+    bfly_coef_t c;
+    int v;
+    logic simple;
+    simple = 1'b1;
+    for (int r = 1; r <= IDFT_RADIX_MAX; r++) begin
+      for (int k = 0; k < r; k++) begin
+        if (RADICES[r]) begin
+          c = bfly_coef(3'(r), 3'(k));
+          case (which)
+            0: v = int'(c.c1);
+            1: v = int'(c.c2);
+            2: v = int'(c.s1);
+            default: v = int'(c.s2);
+          endcase
+          if (!(v inside {0, UNIT, -UNIT, UNIT / 2, -UNIT / 2})) simple = 1'b0;
+        end
+      end
+    end
+    return simple;
+  endfunction
+
+  localparam logic C1_SIMPLE = coef_simple(0);
+  localparam logic C2_SIMPLE = coef_simple(1);
+  localparam logic S1_SIMPLE = coef_simple(2);
+  localparam logic S2_SIMPLE = coef_simple(3);
+
+  function automatic logic signed [PROD_W-1:0] scale(
+      input logic signed [PRE_W-1:0] x, input logic signed [IDFT_COEF_W-1:0] c, input logic simple);
+    logic signed [PROD_W-1:0] w;
+    w = PROD_W'(x);
+    if (!simple) return w * PROD_W'(c);
+    case (int'(c))
+      UNIT: return w <<< IDFT_COEF_FRAC;
+      -UNIT: return -(w <<< IDFT_COEF_FRAC);
+      UNIT / 2: return w <<< (IDFT_COEF_FRAC - 1);
+      -UNIT / 2: return -(w <<< (IDFT_COEF_FRAC - 1));
+      default: return '0;
+    endcase
+  endfunction
+
   // stage 1: products
   logic signed [PROD_W-1:0] x0_re1_r;
   logic signed [PROD_W-1:0] x0_im1_r;
@@ -117,14 +165,14 @@ module mh_idft_bfly
     if (i_en) begin
       x0_re1_r <= PROD_W'(x0_r.re) <<< IDFT_COEF_FRAC;
       x0_im1_r <= PROD_W'(x0_r.im) <<< IDFT_COEF_FRAC;
-      c1_re1_r <= PROD_W'(a1_r.re) * PROD_W'(coef_r.c1);
-      c1_im1_r <= PROD_W'(a1_r.im) * PROD_W'(coef_r.c1);
-      c2_re1_r <= PROD_W'(a2_r.re) * PROD_W'(coef_r.c2);
-      c2_im1_r <= PROD_W'(a2_r.im) * PROD_W'(coef_r.c2);
-      s1_re1_r <= PROD_W'(b1_r.re) * PROD_W'(coef_r.s1);
-      s1_im1_r <= PROD_W'(b1_r.im) * PROD_W'(coef_r.s1);
-      s2_re1_r <= PROD_W'(b2_r.re) * PROD_W'(coef_r.s2);
-      s2_im1_r <= PROD_W'(b2_r.im) * PROD_W'(coef_r.s2);
+      c1_re1_r <= scale(a1_r.re, coef_r.c1, C1_SIMPLE);
+      c1_im1_r <= scale(a1_r.im, coef_r.c1, C1_SIMPLE);
+      c2_re1_r <= scale(a2_r.re, coef_r.c2, C2_SIMPLE);
+      c2_im1_r <= scale(a2_r.im, coef_r.c2, C2_SIMPLE);
+      s1_re1_r <= scale(b1_r.re, coef_r.s1, S1_SIMPLE);
+      s1_im1_r <= scale(b1_r.im, coef_r.s1, S1_SIMPLE);
+      s2_re1_r <= scale(b2_r.re, coef_r.s2, S2_SIMPLE);
+      s2_im1_r <= scale(b2_r.im, coef_r.s2, S2_SIMPLE);
       halve1_r <= halve0_r;
     end
   end

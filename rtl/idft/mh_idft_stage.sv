@@ -1,5 +1,6 @@
 module mh_idft_stage
   import mh_idft_pkg::*;
+  import mh_idft_table_pkg::*;
 #(
     parameter int STAGE = 0
 ) (
@@ -20,6 +21,36 @@ module mh_idft_stage
   localparam int CMUL_W = D_W + IDFT_COEF_W;
   // butterfly to output register
   localparam int LAT = 7;
+
+  // radices of this stage over every size, and whether any size gives it more than one row
+  // of a group, which is what makes its twiddles differ from one
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [R_MAX:1] stage_radices();
+    idft_plan_t plan;
+    logic [R_MAX:1] radices;
+    radices = '0;
+    for (int m = 1; m <= IDFT_N_MAX / 12; m++) begin
+      plan = idft_plan(7'(m));
+      if (plan.size != '0) radices[plan.stage[STAGE].radix] = 1'b1;
+    end
+    return radices;
+  endfunction
+
+  function automatic logic stage_turns();
+    idft_plan_t plan;
+    logic turns;
+    turns = 1'b0;
+    for (int m = 1; m <= IDFT_N_MAX / 12; m++) begin
+      plan = idft_plan(7'(m));
+      if (plan.size != '0 && plan.stage[STAGE].stride != A_W'(1)) turns = 1'b1;
+    end
+    return turns;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam logic [R_MAX:1] RADICES = stage_radices();
+  localparam logic TURNS = stage_turns();
 
   logic adv;
   logic addr_valid_r;
@@ -241,7 +272,9 @@ module mh_idft_stage
 
   idft_cplx_t bfly_y;
 
-  mh_idft_bfly u_bfly (
+  mh_idft_bfly #(
+      .RADICES(RADICES)
+  ) u_bfly (
       .i_clk  (i_clk),
       .i_en   (adv),
       .i_radix(hold_radix_r),
@@ -263,13 +296,20 @@ module mh_idft_stage
     if (adv) emit_phase_r <= (hold_index_r == '0) ? '0 : emit_phase_r + hold_increment_r;
   end
 
-  mh_idft_twiddle u_twiddle (
-      .i_clk  (i_clk),
-      .i_en   (adv),
-      .i_phase(emit_phase_r),
-      .o_re   (tw_re),
-      .o_im   (tw_im)
-  );
+  // A stage with a stride of one for every size turns by a phase of zero, which the twiddle
+  // unit gives as exactly one, so the constant takes its place.
+  if (TURNS) begin : g_twiddle
+    mh_idft_twiddle u_twiddle (
+        .i_clk  (i_clk),
+        .i_en   (adv),
+        .i_phase(emit_phase_r),
+        .o_re   (tw_re),
+        .o_im   (tw_im)
+    );
+  end else begin : g_no_twiddle
+    assign tw_re = IDFT_COEF_W'(1 << IDFT_COEF_FRAC);
+    assign tw_im = '0;
+  end
 
   // side band along the butterfly and multiplier
   logic [LAT-1:0] pipe_valid_r;
@@ -344,6 +384,9 @@ module mh_idft_stage
   a_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load |-> !hold_active_r || (emit && emit_end));
+  a_no_turn :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit && !TURNS |-> hold_increment_r == '0);
   a_radix_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_en |-> cfg.radix >= 3'd1 && cfg.radix <= 3'(R_MAX));

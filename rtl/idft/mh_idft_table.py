@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes mh_idft_table_pkg.sv: IDFT plans per M, quarter-wave sine and butterfly coefficients.
+"""Writes mh_idft_table_pkg.sv: IDFT plans per M, octant sine and cosine, butterfly coefficients.
 
 The file is passed through verible-verilog-format after it is written.
 """
@@ -66,6 +66,11 @@ def coefficients(r, k):
     return [round(v * 2**FRAC) for v in (c1, c2, s1, s2)]
 
 
+def quarter_sine(i):
+    """Sine at 1,024 points a turn for i = 0..256, scaled by 2^15 and held to 16 bits."""
+    return min(round(math.sin(2 * math.pi * i / 1024) * 2**15), 2**16 - 1)
+
+
 def sv_signed(value, width):
     if value < 0:
         return f"-{width}'sd{-value}"
@@ -101,17 +106,18 @@ def main(path):
     w("    return p;")
     w("  endfunction")
     w("")
-    w("  function automatic logic [15:0] quarter_sine(input logic [8:0] index);")
-    w("    logic [15:0] v;")
-    w("    case (index)")
-    for i in range(257):
-        v = min(round(math.sin(2 * math.pi * i / 1024) * 2**15), 2**16 - 1)
-        w(f"      9'd{i}: v = 16'd{v};")
-    w("      default: v = '0;")
-    w("    endcase")
-    w("    return v;")
-    w("  endfunction")
-    w("")
+    for name, sign in (("octant_sine", 0), ("octant_cosine", 1)):
+        w(f"  function automatic logic [15:0] {name}(input logic [7:0] index);")
+        w("    logic [15:0] v;")
+        w("    case (index)")
+        for i in range(129):
+            v = quarter_sine(256 - i if sign else i)
+            w(f"      8'd{i}: v = 16'd{v};")
+        w("      default: v = '0;")
+        w("    endcase")
+        w("    return v;")
+        w("  endfunction")
+        w("")
     w("  function automatic bfly_coef_t bfly_coef(input logic [2:0] radix, input logic [2:0] index);")
     w("    bfly_coef_t c;")
     w("    logic [5:0] key;")

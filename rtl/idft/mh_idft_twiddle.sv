@@ -18,6 +18,10 @@ module mh_idft_twiddle
   logic [1:0] quad1_r;
   logic [8:0] index1_r;
   logic signed [13:0] frac1_r;
+  logic upper;
+  logic [7:0] octant_index;
+  logic [15:0] octant_sin;
+  logic [15:0] octant_cos;
   logic [1:0] quad2_r;
   logic [15:0] sin2_r;
   logic [15:0] cos2_r;
@@ -47,11 +51,17 @@ module mh_idft_twiddle
   // table and residual angle
   assign delta_wide = 32'(frac1_r) * $signed({17'd0, TWO_PI_Q12});
 
+  // Points past the octant read the two tables the other way round, as sin(x) = cos(pi/2 - x).
+  assign upper = (index1_r > 9'd128);
+  assign octant_index = upper ? 8'(9'd256 - index1_r) : index1_r[7:0];
+  assign octant_sin = octant_sine(octant_index);
+  assign octant_cos = octant_cosine(octant_index);
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       quad2_r  <= quad1_r;
-      sin2_r   <= quarter_sine(index1_r);
-      cos2_r   <= quarter_sine(9'd256 - index1_r);
+      sin2_r   <= upper ? octant_cos : octant_sin;
+      cos2_r   <= upper ? octant_sin : octant_cos;
       delta2_r <= 18'(delta_wide >>> 12);
     end
   end
