@@ -131,6 +131,22 @@ linear per-dimension formulas scaled by the SINR ``mu/(1 - mu)``, saturates
 them to 6 bits and descrambles with a Gold generator that starts at step
 1,600 through a constant jump matrix and then steps Qm bits per cycle.
 
+Elements enter mh_idft through a two-entry input register with a registered
+ready, so that the room check of stage 0 and the slot epochs below start from
+flip-flops. The register adds one cycle of latency and takes an element in
+every cycle while stage 0 does. A kill removes the elements of its slot from
+the register in the cycle of the kill, which has the same outcome as if
+stage 0 had already taken them, and the slots of the held elements count as
+busy.
+
+A stage has the same butterfly, twiddle unit and multiplier whatever its
+position, with two exceptions taken from the plan table when the design is
+elaborated. Stage 0 only ever has radix 4 and stage 1 radix 2, 3 or 4, so the
+butterfly products whose coefficient is 0, +-1 or +-1/2 for every radix of the
+stage are formed by shifts. Stage 5 has a stride of one for every size, so its
+twiddle is always one, and the constant takes the place of its twiddle unit.
+Both give the same bits as the general stage.
+
 Every mh_idft stage, and the output stage that reads the result in natural
 order, keeps its symbols in a ring of two single-port banks of 2,048 words.
 A symbol takes the next free words of the ring, half of its elements in each

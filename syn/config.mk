@@ -22,7 +22,12 @@ export SYNTH_KEEP_MODULES = $(MH_KEEP_MODULES_$(UNIT))
 MH_KEEP_MODULES_mh_rrec = mh_rrec_drain$$mh_rrec.u_drain
 
 # The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
-export SYNTH_SLANG_ARGS = --unroll-limit=100000
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(if $(MH_REDUCED),$(MH_REDUCE_$(UNIT)))
+
+# A unit too large to route on one machine is laid out at a reduced size, set by parameters of
+# its top module. Layout always takes the reduction, unit synthesis with REDUCED=1.
+MH_REDUCED ?= $(MH_LAYOUT)
+MH_REDUCE_mh_idft = -G STAGES=0
 
 # Constant tables are inferred as read-only memories before they fold into logic, so the stock
 # RAM size check is raised above the largest of them. Every inferred memory is listed in

@@ -1,11 +1,12 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= mh_bdm
-WORK := $(MH_ROOT)/build/syn/$(UNIT)
+REDUCED ?=
+WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(REDUCED),_reduced)
 RESULTS := $(WORK)/results/asap7/$(UNIT)/base
 export TMPDIR := /tmp
 
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
-  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT)
+  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(REDUCED)
 
 .PHONY: synth synth-netlist synth-libs synth-timing synth-clean
 
