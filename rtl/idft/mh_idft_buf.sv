@@ -53,13 +53,6 @@ module mh_idft_buf
     return A_W'({num_rb, 2'b00}) + A_W'({num_rb, 1'b0});
   endfunction
 
-  logic [T_W-1:0] time_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) time_r <= '0;
-    else time_r <= time_r + 1'b1;
-  end
-
   // writer: a symbol takes its words at the ring position after the previous one
   logic wr_open_r;
   logic [A_W-1:0] wr_next_base_r;
@@ -161,37 +154,42 @@ module mh_idft_buf
   );
 
   // arrival times of the symbols not yet due
-  // A symbol is due IDFT_DELAY cycles after its first element. Its time leaves the queue in
-  // exactly that cycle, because times arrive at most one a cycle and leave the same way, so no
-  // age in the queue exceeds IDFT_DELAY and an 11-bit time never wraps.
-  logic stamp_ready;
-  logic stamp_valid;
-  logic stamp_pop;
-  logic [T_W-1:0] stamp_head;
-  logic [T_W-1:0] stamp_age;
+  // A symbol is due IDFT_DELAY cycles after its first element, so a one-bit delay line of that
+  // length marks the cycle in which it falls due, and a count of the symbols in the line stands
+  // for a queue of IDFT_STAMP_DEPTH arrival times. The line has no reset. Its output is ignored
+  // until it has shifted for IDFT_DELAY cycles since reset.
+  logic [IDFT_DELAY-1:0] arrival_r;
+  logic [T_W-1:0] warm_count_r;
+  logic warm;
+  logic [S_CNT_W-1:0] stamp_count_r;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [S_CNT_W-1:0] stamp_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic stamp_ready;
+  logic stamp_push;
+  logic stamp_pop;
   logic [END_W-1:0] due_r;
 
-  mh_fifo #(
-      .WIDTH(T_W),
-      .DEPTH(S_DEPTH)
-  ) u_stamp (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(wr_fire && wr_first),
-      .o_ready(stamp_ready),
-      .i_data (time_r),
-      .o_valid(stamp_valid),
-      .i_ready(stamp_pop),
-      .o_data (stamp_head),
-      .o_count(stamp_count)
-  );
-
-  assign stamp_age  = time_r - stamp_head;
-  assign stamp_pop  = stamp_valid && (stamp_age >= T_W'(IDFT_DELAY));
+  assign warm = (warm_count_r == T_W'(IDFT_DELAY));
+  assign stamp_ready = (stamp_count_r != S_CNT_W'(S_DEPTH));
+  assign stamp_push = wr_fire && wr_first;
+  assign stamp_pop = warm && arrival_r[IDFT_DELAY-1];
+  assign stamp_count = stamp_count_r;
   assign desc_ready = size_ready && stamp_ready;
+
+  always_ff @(posedge i_clk) begin
+    arrival_r <= {arrival_r[IDFT_DELAY-2:0], stamp_push};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      warm_count_r  <= '0;
+      stamp_count_r <= '0;
+    end else begin
+      if (!warm) warm_count_r <= warm_count_r + 1'b1;
+      stamp_count_r <= stamp_count_r + S_CNT_W'(stamp_push) - S_CNT_W'(stamp_pop);
+    end
+  end
 
   // read address stage
   logic rd_a_valid_r;
@@ -369,9 +367,10 @@ module mh_idft_buf
   a_ends_follow_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_pop |-> ends_r[0] != '0 && ends_r[1] != '0);
-  a_stamp_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stamp_valid |-> stamp_age <= T_W'(IDFT_DELAY));
+  a_stamp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stamp_pop |-> stamp_count_r != '0);
+  a_stamp_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(stamp_count_r) <= S_DEPTH);
   a_due_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(due_r) <= int'(size_count) + int'(next_valid_r) + int'(head_valid_r));
