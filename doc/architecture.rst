@@ -171,22 +171,21 @@ the 300-cycle allowance. The delay of a symbol would have to cover the largest
 symbol still to come behind it, which the unit does not know when the symbol
 is read, so a small-M job keeps the latency of the largest size.
 
-Each buffer keeps the M of its symbols in a 128-entry queue and the arrival
-time of every first element in a separate queue of 11-bit times. A time leaves
-its queue in the cycle in which its symbol has waited 1,200 cycles, and a count
-of due symbols then lets the oldest symbol be read. Times arrive at most one per
-cycle and leave in arrival order at most one per cycle, so none waits longer
-than 1,200 cycles and the 11-bit time never wraps while it waits. A symbol of
-full length is written over at least 12 cycles, so at most 100 times are queued
-in any cycle before the oldest leaves. The queue holds 101, so that a new time
-can arrive in the cycle in which the oldest one leaves. Only a symbol cut short
-by a kill at the input can fill it, and the next symbol then waits at the input
-of stage 0. The seven buffers hold 7,777 bits of times and 6,272 bits of sizes
-in flip-flops, both below the 16 kbit above which a set of small arrays of one
-purpose goes onto macros. An assertion
-(``a_stamp_room``) fails if a time finds the queue full more than 1,200 cycles
-after the last symbol cut short, and ``make unit T=idft`` reaches 100 entries in
-every buffer.
+Each buffer keeps the M of its symbols in a 128-entry queue. The arrival of
+every first element enters a one-bit delay line of 1,200 stages, which marks
+the cycle in which the symbol has waited 1,200 cycles, and a count of due
+symbols then lets the oldest symbol be read. A count of the arrivals still in
+the line stands for a queue of 101 arrival times. A symbol of full length is
+written over at least 12 cycles, so at most 100 arrivals are pending in any
+cycle before the oldest falls due, and the 101st place lets a new arrival be
+taken in the cycle in which the oldest falls due. Only a symbol cut short by a
+kill at the input can reach 101, and the next symbol then waits at the input
+of stage 0. The line has no reset, and its output is ignored until it has
+shifted for 1,200 cycles after reset. The seven buffers hold 6,272 bits of
+sizes in flip-flops, below the 16 kbit above which a set of small arrays of
+one purpose goes onto macros. An assertion (``a_stamp_room``) fails if an
+arrival finds the count at 101 more than 1,200 cycles after the last symbol
+cut short, and ``make unit T=idft`` reaches 100 in every buffer.
 
 Writes wait in a 13-entry queue per bank and enter the bank in a cycle in which
 no read uses it. A read that is held by a stall further down does not block its
