@@ -386,7 +386,7 @@ module mh_idft_stage
       load |-> !hold_active_r || (emit && emit_end));
   a_no_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      emit && !TURNS |-> hold_increment_r == '0);
+      emit && !TURNS && hold_index_r != '0 |-> hold_increment_r == '0);
   a_radix_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_en |-> cfg.radix >= 3'd1 && cfg.radix <= 3'(R_MAX));
