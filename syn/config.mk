@@ -22,12 +22,14 @@ export SYNTH_KEEP_MODULES = $(MH_KEEP_MODULES_$(UNIT))
 MH_KEEP_MODULES_mh_rrec = mh_rrec_drain$$mh_rrec.u_drain
 
 # The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
-export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(if $(MH_REDUCED),$(MH_REDUCE_$(UNIT)))
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(MH_PARAMS_$(UNIT))
 
 # A unit too large to route on one machine is laid out at a reduced size, set by parameters of
-# its top module. Layout always takes the reduction, unit synthesis with REDUCED=1.
+# its top module. Layout always takes the reduction, unit synthesis with REDUCED=1. The stages
+# of mh_idft are synthesized and laid out on their own, STAGE choosing which one.
 MH_REDUCED ?= $(MH_LAYOUT)
-MH_REDUCE_mh_idft = -G STAGES=0
+MH_PARAMS_mh_idft = $(if $(MH_REDUCED),-G STAGES=0)
+MH_PARAMS_mh_idft_stage = $(if $(STAGE),-G STAGE=$(STAGE))
 
 # Constant tables are inferred as read-only memories before they fold into logic, so the stock
 # RAM size check is raised above the largest of them. Every inferred memory is listed in

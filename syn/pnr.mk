@@ -1,7 +1,7 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= mh_bus
 NUM_CORES ?= 2
-WORK := $(MH_ROOT)/build/pnr/$(UNIT)
+WORK := $(MH_ROOT)/build/pnr/$(UNIT)$(if $(STAGE),_$(STAGE))
 export TMPDIR := /tmp
 
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \

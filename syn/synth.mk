@@ -1,7 +1,7 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= mh_bdm
 REDUCED ?=
-WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(REDUCED),_reduced)
+WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(REDUCED),_reduced)$(if $(STAGE),_$(STAGE))
 RESULTS := $(WORK)/results/asap7/$(UNIT)/base
 export TMPDIR := /tmp
 
