@@ -101,3 +101,16 @@ report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -unique
   -fields {fanout cap slew} -digits 1 > worst_paths.rpt
 report_tns
 report_wns
+
+# worst path that starts and ends inside the unit
+# The port budgets are left out here, because a part synthesized on its own meets the rest of its
+# unit at ports that the budgets only stand in for.
+set_false_path -from [delete_from_list [all_inputs] [get_ports i_clk]]
+set_false_path -to [all_outputs]
+set internal_line none
+foreach path_end [find_timing_paths -path_delay max -group_path_count 1] {
+  set internal_line [path_line $path_end]
+}
+set out [open summary.txt a]
+puts $out "internal $internal_line"
+close $out
