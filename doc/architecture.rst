@@ -131,6 +131,22 @@ linear per-dimension formulas scaled by the SINR ``mu/(1 - mu)``, saturates
 them to 6 bits and descrambles with a Gold generator that starts at step
 1,600 through a constant jump matrix and then steps Qm bits per cycle.
 
+Elements enter mh_idft through a two-entry input register with a registered
+ready, so that the room check of stage 0 and the slot epochs below start from
+flip-flops. The register adds one cycle of latency and takes an element in
+every cycle while stage 0 does. A kill removes the elements of its slot from
+the register in the cycle of the kill, which has the same outcome as if
+stage 0 had already taken them, and the slots of the held elements count as
+busy.
+
+A stage has the same butterfly, twiddle unit and multiplier whatever its
+position, with two exceptions taken from the plan table when the design is
+elaborated. Stage 0 only ever has radix 4 and stage 1 radix 2, 3 or 4, so the
+butterfly products whose coefficient is 0, +-1 or +-1/2 for every radix of the
+stage are formed by shifts. Stage 5 has a stride of one for every size, so its
+twiddle is always one, and the constant takes the place of its twiddle unit.
+Both give the same bits as the general stage.
+
 Every mh_idft stage, and the output stage that reads the result in natural
 order, keeps its symbols in a ring of two single-port banks of 2,048 words.
 A symbol takes the next free words of the ring, half of its elements in each
@@ -155,22 +171,21 @@ the 300-cycle allowance. The delay of a symbol would have to cover the largest
 symbol still to come behind it, which the unit does not know when the symbol
 is read, so a small-M job keeps the latency of the largest size.
 
-Each buffer keeps the M of its symbols in a 128-entry queue and the arrival
-time of every first element in a separate queue of 11-bit times. A time leaves
-its queue in the cycle in which its symbol has waited 1,200 cycles, and a count
-of due symbols then lets the oldest symbol be read. Times arrive at most one per
-cycle and leave in arrival order at most one per cycle, so none waits longer
-than 1,200 cycles and the 11-bit time never wraps while it waits. A symbol of
-full length is written over at least 12 cycles, so at most 100 times are queued
-in any cycle before the oldest leaves. The queue holds 101, so that a new time
-can arrive in the cycle in which the oldest one leaves. Only a symbol cut short
-by a kill at the input can fill it, and the next symbol then waits at the input
-of stage 0. The seven buffers hold 7,777 bits of times and 6,272 bits of sizes
-in flip-flops, both below the 16 kbit above which a set of small arrays of one
-purpose goes onto macros. An assertion
-(``a_stamp_room``) fails if a time finds the queue full more than 1,200 cycles
-after the last symbol cut short, and ``make unit T=idft`` reaches 100 entries in
-every buffer.
+Each buffer keeps the M of its symbols in a 128-entry queue. The arrival of
+every first element enters a one-bit delay line of 1,200 stages, which marks
+the cycle in which the symbol has waited 1,200 cycles, and a count of due
+symbols then lets the oldest symbol be read. A count of the arrivals still in
+the line stands for a queue of 101 arrival times. A symbol of full length is
+written over at least 12 cycles, so at most 100 arrivals are pending in any
+cycle before the oldest falls due, and the 101st place lets a new arrival be
+taken in the cycle in which the oldest falls due. Only a symbol cut short by a
+kill at the input can reach 101, and the next symbol then waits at the input
+of stage 0. The line has no reset, and its output is ignored until it has
+shifted for 1,200 cycles after reset. The seven buffers hold 6,272 bits of
+sizes in flip-flops, below the 16 kbit above which a set of small arrays of
+one purpose goes onto macros. An assertion (``a_stamp_room``) fails if an
+arrival finds the count at 101 more than 1,200 cycles after the last symbol
+cut short, and ``make unit T=idft`` reaches 100 in every buffer.
 
 Writes wait in a 13-entry queue per bank and enter the bank in a cycle in which
 no read uses it. A read that is held by a stall further down does not block its

@@ -20,9 +20,11 @@ MH_REDUCE_mh_ctl = mh_pkg.N_JOB_SLOTS=16 mh_pkg.SLOT_W=4
 MH_REDUCE_mh_fft = mh_fft_pkg.N_PAIRS=2
 MH_REDUCE_mh_demap = mh_pkg.QM_MAX=2
 MH_REDUCE_mh_enc = mh_enc_pkg.CB_WORDS=16
+MH_REDUCE_mh_idft = STAGES=0
 
 # A sub-module laid out as its own design takes the parameters of its instance from
-# MH_PARAMS_<module>, in the same form.
+# MH_PARAMS_<module>, in the same form. STAGE picks the stage of mh_idft laid out alone.
+MH_PARAMS_mh_idft_stage = $(if $(STAGE),STAGE=$(STAGE))
 
 MH_REDUCE = $(if $(filter 1,$(MH_REDUCED)),$(MH_REDUCE_$(UNIT)))
 MH_REDUCE_DIR = $(WORK_HOME)/reduced

@@ -7,10 +7,10 @@ export TMPDIR := /tmp
 MH_REDUCED ?= 1
 MH_REDUCE := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
   UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED) print-MH_REDUCE | sed -n 's/^MH_REDUCE: //p')
-WORK := $(MH_ROOT)/build/pnr/$(UNIT)$(if $(MH_REDUCE),_reduced)
+WORK := $(MH_ROOT)/build/pnr/$(UNIT)$(if $(MH_REDUCE),_reduced)$(if $(STAGE),_$(STAGE))
 
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
-  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) NUM_CORES=$(NUM_CORES) MH_LAYOUT=1 \
+  WORK_HOME=$(WORK) UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) NUM_CORES=$(NUM_CORES) MH_LAYOUT=1 STAGE=$(STAGE) \
   MH_REDUCED=$(MH_REDUCED)
 
 .PHONY: pnr pnr-report pnr-clean

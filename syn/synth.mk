@@ -9,7 +9,7 @@ MH_REDUCE := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONF
 # MH_SYNTH_ARGS adds slang arguments (a top parameter such as -G N_ENGINES=4) and MH_SYNTH_TAG
 # names the run's own folder
 MH_SYNTH_TAG ?=
-WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(MH_REDUCE),_reduced)$(MH_SYNTH_TAG)
+WORK := $(MH_ROOT)/build/syn/$(UNIT)$(if $(MH_REDUCE),_reduced)$(if $(STAGE),_$(STAGE))$(MH_SYNTH_TAG)
 RESULTS := $(WORK)/results/asap7/$(UNIT)/base
 
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
