@@ -61,12 +61,15 @@ def segment(tb_size):
 
 
 # kill points: none, in the input stream, as the last burst address is shown, after the last
-# write data beat, just after the last input beat
-KILLS = ["none", "input", "last_aw", "last_w", "input_done"]
+# write data beat, just after the last input beat; then with every beat of the job still sent:
+# before its first beat, in the middle of a block, with the last beat, and after the last beat
+# while the output writes are held back
+KILLS = ["none", "input", "last_aw", "last_w", "input_done", "first", "middle", "last_beat",
+         "before_write"]
 
 
 def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
-             kill="none", zero_decisions=False):
+             kill="none", zero_decisions=False, idle_after=False):
     tb = [rng.getrandbits(1) for _ in range(tb_size)]
     stream = tb + crc_bits(tb, POLY_A, INIT_A)
     sizes, filler = segment(tb_size)
@@ -110,7 +113,7 @@ def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, erro
         "sizes": sizes, "blocks": blocks, "results": results, "tb_ok": tb_ok, "cb_ok": cb_ok,
         "max_iter": max(it for _, _, it in results), "all_zero": int(all_zero_cb is not None),
         "bytes": out_bytes, "error_burst": -1 if error_burst is None else error_burst,
-        "kill": KILLS.index(kill),
+        "kill": KILLS.index(kill), "idle_after": int(idle_after),
     }
 
 
@@ -142,6 +145,25 @@ def main():
         # a one-block all-zero job and a one-block job straight after it
         make_job(rng, 61, 16, 0x0100130000, all_zero_cb=0),
         make_job(rng, 62, 16, 0x0100140000),
+        # killed jobs whose beats all arrive, each followed by nothing until its slot is free,
+        # then the same orders with the next job's beats directly behind
+        make_job(rng, 0, 608, 0x0100150000, kill="first", idle_after=True),
+        make_job(rng, 1, 15000, 0x0100160000, kill="first", idle_after=True),
+        make_job(rng, 2, 608, 0x0100170000, kill="middle", idle_after=True),
+        make_job(rng, 4, 15000, 0x0100180000, kill="middle", idle_after=True),
+        make_job(rng, 5, 608, 0x0100190000, kill="last_beat", idle_after=True),
+        make_job(rng, 6, 4584, 0x01001A0000, kill="last_beat", idle_after=True),
+        make_job(rng, 7, 608, 0x01001B0000, kill="before_write", idle_after=True),
+        make_job(rng, 8, 15000, 0x01001C0000, kill="before_write", idle_after=True),
+        make_job(rng, 10, 2000, 0x01001D0000),
+        make_job(rng, 11, 15000, 0x01001E0000, kill="first"),
+        make_job(rng, 13, 608, 0x01001F0000),
+        make_job(rng, 14, 608, 0x0100200000, kill="middle"),
+        make_job(rng, 15, 4584, 0x0100210000),
+        make_job(rng, 16, 4584, 0x0100220000, kill="last_beat"),
+        make_job(rng, 17, 16, 0x0100230000),
+        make_job(rng, 18, 15000, 0x0100240000, kill="before_write"),
+        make_job(rng, 19, 2000, 0x0100250000),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:
@@ -157,10 +179,10 @@ def main():
     with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:
         f.write("%d\n" % len(jobs))
         for j in jobs:
-            f.write("%d %d %x %d %d %d %d %x %d %d %d %d\n" % (
+            f.write("%d %d %x %d %d %d %d %x %d %d %d %d %d\n" % (
                 j["slot"], j["tb_size"], j["out_addr"], j["c"], j["filler"], j["tb_ok"],
                 j["max_iter"], j["cb_ok"], j["all_zero"], j["error_burst"], len(j["bytes"]),
-                j["kill"]))
+                j["kill"], j["idle_after"]))
             for r, (k, bits, result) in enumerate(zip(j["sizes"], j["blocks"], j["results"])):
                 f.write("%d %d %d %d\n" % (k, result[0], result[1], result[2]))
                 words = []

@@ -3,7 +3,7 @@ module tb_crc;
   import mh_pkg::*;
   import mh_crc_pkg::*;
 
-  localparam int MAX_JOBS = 21;
+  localparam int MAX_JOBS = 40;
   localparam int MAX_CBS = 4;
   localparam int MAX_WORDS = K_MAX / 16;
   localparam int MAX_BYTES = 4096;
@@ -14,6 +14,23 @@ module tb_crc;
   localparam int KILL_LAST_AW = 2;
   localparam int KILL_LAST_W = 3;
   localparam int KILL_INPUT_DONE = 4;
+  localparam int KILL_FIRST = 5;
+  localparam int KILL_MIDDLE = 6;
+  localparam int KILL_LAST_BEAT = 7;
+  localparam int KILL_BEFORE_WRITE = 8;
+  // kill after the last beat while the address channel is held: one cycle after it, before the
+  // last burst is offered (jobs of one block), or four, with that burst offered and not taken
+  localparam int BEFORE_WRITE_DELAY = 1;
+  localparam int BEFORE_WRITE_DELAY_LONG = 4;
+  localparam int AW_HOLD_AFTER_KILL = 20;
+  // release of a killed slot, counted from the last of its kill, last beat and last write
+  // response, and from the kill alone against the recovery figure
+  localparam int KILL_RELEASE_BOUND = 200;
+  localparam int RECOVERY_BOUND = 4000;
+  // an idle killed job holds the input until its slot has read free for this many cycles
+  localparam int HOLD_QUIET = 16;
+  // a burst offered in the cycle after the kill may have been decided before the kill was seen
+  localparam int KILL_AW_GRACE = 3;
   // a killed slot may still wait behind other jobs' bursts in the unit's queues
   localparam int BUSY_SETTLE = 200;
   localparam int READY_PERCENT = 70;
@@ -61,6 +78,7 @@ module tb_crc;
   int job_error_burst[MAX_JOBS];
   int job_n_bytes[MAX_JOBS];
   int job_kill[MAX_JOBS];
+  int job_idle[MAX_JOBS];
   int n_results;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
@@ -69,6 +87,21 @@ module tb_crc;
   int kill_armed[MAX_JOBS];
   int kill_clear[MAX_JOBS];
   int kill_settle[MAX_JOBS];
+  int kill_due[MAX_JOBS];
+  int last_beat_cycle[MAX_JOBS];
+  int last_b_cycle[MAX_JOBS];
+  int release_cycle[MAX_JOBS];
+  int coincide[MAX_JOBS];
+  int beats_after_kill[MAX_JOBS];
+  int hold_job;
+  int hold_start;
+  int hold_quiet;
+  logic aw_offered;
+  int last_busy_cycle[MAX_JOBS];
+  int last_aw_offer[MAX_JOBS];
+  int coincide_job;
+  logic aw_block;
+  int aw_block_end;
   int cb_k[MAX_JOBS][MAX_CBS];
   int cb_ok[MAX_JOBS][MAX_CBS];
   int cb_zero[MAX_JOBS][MAX_CBS];
@@ -92,6 +125,7 @@ module tb_crc;
   int cycle;
   int errors;
   int results_seen;
+  int expected_seen;
 
   mh_crc_matrix u_matrix (
       .i_clk   (i_clk),
@@ -154,7 +188,7 @@ module tb_crc;
     for (int j = 0; j < n_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %h %d %d %d %d %h %d %d %d %d",
+          "%d %d %h %d %d %d %d %h %d %d %d %d %d",
           job_slot[j],
           job_tb[j],
           job_addr[j],
@@ -166,7 +200,8 @@ module tb_crc;
           job_all_zero[j],
           job_error_burst[j],
           job_n_bytes[j],
-          job_kill[j]
+          job_kill[j],
+          job_idle[j]
       ));
       if (job_kill[j] == 0) n_results++;
       for (int r = 0; r < job_c[j]; r++) begin
@@ -196,36 +231,71 @@ module tb_crc;
   int feed_cb;
   int feed_word;
 
+  function automatic int middle_cb(input int j);
+    return (job_c[j] > 1) ? 1 : 0;
+  endfunction
+
+  function automatic logic last_word(input int j, input int r, input int w);
+    return r == job_c[j] - 1 && w == (cb_k[j][r] + 15) / 16 - 1;
+  endfunction
+
+  task automatic send_kill(input int j);
+    kill_valid <= 1'b1;
+    kill_slot  <= SLOT_W'(job_slot[j]);
+    kill_cycle[j] = cycle;
+  endtask
+
   always @(posedge i_clk) begin
-    int j;
-    int r;
-    int w;
+    int   j;
+    int   r;
+    int   w;
+    logic fresh;
+    logic present;
+    logic input_kill;
     if (!i_rst_n || !mats_valid) begin
       bits_valid <= 1'b0;
       feed_job <= 0;
       feed_cb <= 0;
       feed_word <= 0;
       kill_valid <= 1'b0;
+      hold_job = -1;
+      coincide_job = -1;
     end else begin
       j = feed_job;
       r = feed_cb;
       w = feed_word;
       kill_valid <= 1'b0;
+      input_kill = 1'b0;
+      if (coincide_job >= 0) begin
+        // the kill went out with the last beat on offer
+        coincide[coincide_job] = (bits_valid && bits_ready) ? 1 : -1;
+        coincide_job = -1;
+      end
+      if (bits_valid && bits_ready && kill_cycle[j] >= 0) beats_after_kill[j]++;
       if (bits_valid && bits_ready && job_kill[j] == KILL_INPUT && r == 1 && w == KILL_WORD) begin
         // the rest of a killed job never arrives
-        kill_valid <= 1'b1;
-        kill_slot  <= SLOT_W'(job_slot[j]);
-        kill_cycle[j] = cycle;
+        send_kill(j);
+        input_kill = 1'b1;
         j++;
         r = 0;
         w = 0;
+        present = j < n_jobs && $urandom_range(99) < VALID_PERCENT;
       end else begin
         if (bits_valid && bits_ready) begin
           if (bits.last) begin
             w = 0;
             r++;
             if (r == job_c[j]) begin
+              last_beat_cycle[j] = cycle;
               if (job_kill[j] == KILL_INPUT_DONE) kill_q.push_back(j);
+              if (job_kill[j] == KILL_BEFORE_WRITE) begin
+                kill_due[j] = cycle + ((job_c[j] == 1) ? BEFORE_WRITE_DELAY : BEFORE_WRITE_DELAY_LONG);
+              end
+              if (job_idle[j] != 0) begin
+                hold_job   = j;
+                hold_start = cycle;
+                hold_quiet = 0;
+              end
               r = 0;
               j++;
             end
@@ -233,18 +303,60 @@ module tb_crc;
             w++;
           end
         end
+        fresh   = !(bits_valid && !bits_ready);
+        present = j < n_jobs && hold_job < 0 && (!fresh || $urandom_range(99) < VALID_PERCENT);
+        // nothing follows an idle killed job until its slot is free
+        if (hold_job >= 0 && fresh) begin
+          if (busy[job_slot[hold_job]] || kill_cycle[hold_job] < 0) hold_quiet = 0;
+          else hold_quiet++;
+          if (hold_quiet == HOLD_QUIET) begin
+            hold_job = -1;
+          end else if (cycle - hold_start == RECOVERY_BOUND) begin
+            $display("ERROR: job %0d slot %0d busy %0d cycles after its last beat, input idle",
+                     hold_job, job_slot[hold_job], RECOVERY_BOUND);
+            errors++;
+            hold_job = -1;
+          end
+        end
+        // kills of jobs whose beats all arrive
+        if (j < n_jobs && kill_cycle[j] < 0 && fresh) begin
+          if (job_kill[j] == KILL_FIRST && r == 0 && w == 0 && present) begin
+            send_kill(j);
+            input_kill = 1'b1;
+            present = 1'b0;
+          end else if (job_kill[j] == KILL_MIDDLE && r == middle_cb(
+                  j
+              ) && w == KILL_WORD && present) begin
+            send_kill(j);
+            input_kill = 1'b1;
+          end else if (job_kill[j] == KILL_LAST_BEAT && last_word(j, r, w) && hold_job < 0) begin
+            send_kill(j);
+            input_kill = 1'b1;
+            present = 1'b1;
+            coincide_job = j;
+          end
+        end
+        if (job_kill[j] == KILL_BEFORE_WRITE && last_word(j, r, w) && present) begin
+          aw_block = 1'b1;
+          aw_block_end = -1;
+        end
+        for (int n = 0; n < n_jobs; n++) begin
+          if (kill_due[n] >= 0 && cycle >= kill_due[n]) begin
+            kill_q.push_back(n);
+            kill_due[n] = -1;
+          end
+        end
         // kills from the bus side wait for a cycle free of input kills
-        if (kill_q.size() > 0) begin
-          kill_valid <= 1'b1;
-          kill_slot  <= SLOT_W'(job_slot[kill_q[0]]);
-          kill_cycle[kill_q[0]] = cycle;
+        if (!input_kill && kill_q.size() > 0) begin
+          send_kill(kill_q[0]);
+          if (job_kill[kill_q[0]] == KILL_BEFORE_WRITE) aw_block_end = cycle + AW_HOLD_AFTER_KILL;
           void'(kill_q.pop_front());
         end
       end
       feed_job  <= j;
       feed_cb   <= r;
       feed_word <= w;
-      if (j < n_jobs && (bits_valid && !bits_ready || $urandom_range(99) < VALID_PERCENT)) begin
+      if (present) begin
         bits_valid <= 1'b1;
         bits_hdr <= '{
             slot: SLOT_W'(job_slot[j]),
@@ -273,9 +385,17 @@ module tb_crc;
   end
 
   // memory: address and data
+  // mh_crc may offer write data before its address is taken, so the memory takes a data beat
+  // only behind an accepted address, as an interconnect that routes data in address order
+  logic w_open;
+  int   aw_pending;
+
+  assign w_ready = w_open && aw_pending > 0;
+
   always @(posedge i_clk) begin
-    aw_ready <= ($urandom_range(99) < READY_PERCENT);
-    w_ready  <= ($urandom_range(99) < READY_PERCENT);
+    if (aw_block && aw_block_end >= 0 && cycle >= aw_block_end) aw_block = 1'b0;
+    aw_ready <= !aw_block && ($urandom_range(99) < READY_PERCENT);
+    w_open   <= ($urandom_range(99) < READY_PERCENT);
   end
 
   // the job's last burst: its address once shown, its data once complete
@@ -294,6 +414,20 @@ module tb_crc;
         kill_q.push_back(j);
       end
     end
+    if (i_rst_n && aw_valid && !aw_offered) begin
+      j = job_of(longint'(aw_addr));
+      if (j >= 0) last_aw_offer[j] = cycle;
+      if (j >= 0 && kill_cycle[j] >= 0 && cycle >= kill_cycle[j] + KILL_AW_GRACE) begin
+        $display("ERROR: job %0d offers a write burst at %h %0d cycles after its kill", j, aw_addr,
+                 cycle - kill_cycle[j]);
+        errors++;
+      end
+      if (j >= 0 && job_kill[j] == KILL_FIRST) begin
+        $display("ERROR: job %0d killed before its first beat offers a write burst", j);
+        errors++;
+      end
+    end
+    aw_offered = i_rst_n && aw_valid && !aw_ready;
     if (i_rst_n && aw_valid && aw_ready) begin
       j = job_of(longint'(aw_addr));
       if (j < 0) begin
@@ -310,6 +444,7 @@ module tb_crc;
       aw_beats_q.push_back(int'(aw_len) + 1);
       aw_addr_q.push_back(longint'(aw_addr));
     end
+    aw_pending = aw_job_q.size();
     if (i_rst_n && w_valid && w_ready) begin
       if (aw_job_q.size() == 0 && !(aw_valid && aw_ready)) begin
         $display("ERROR: write data before its address");
@@ -347,6 +482,7 @@ module tb_crc;
           void'(aw_job_q.pop_front());
           void'(aw_beats_q.pop_front());
           void'(aw_addr_q.pop_front());
+          aw_pending = aw_job_q.size();
           w_beat = 0;
         end
       end
@@ -360,7 +496,10 @@ module tb_crc;
     end else if (b_time_q.size() > 0 && b_time_q[0] <= cycle && $urandom_range(99) < 80) begin
       b_valid <= 1'b1;
       b_resp  <= b_resp_q[0];
-      if (b_job_q[0] >= 0) job_outstanding[b_job_q[0]]--;
+      if (b_job_q[0] >= 0) begin
+        job_outstanding[b_job_q[0]]--;
+        last_b_cycle[b_job_q[0]] = cycle;
+      end
       void'(b_job_q.pop_front());
       void'(b_time_q.pop_front());
       void'(b_resp_q.pop_front());
@@ -377,7 +516,7 @@ module tb_crc;
           $display("ERROR: job %0d not busy with %0d writes outstanding", j, job_outstanding[j]);
           errors++;
         end
-        if (kill_cycle[j] >= 0 && kill_clear[j] == 0) begin
+        if (kill_cycle[j] >= 0 && kill_clear[j] == 0 && job_kill[j] < KILL_FIRST) begin
           if (!busy[job_slot[j]]) begin
             kill_clear[j] = 1;
             $display("job %0d slot %0d: killed at cycle %0d, busy clear %0d cycles later", j,
@@ -399,6 +538,74 @@ module tb_crc;
     end
   end
 
+  // the last cycle in which each killed slot read busy
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int j = 0; j < n_jobs; j++) begin
+        if (job_kill[j] != 0 && busy[job_slot[j]]) last_busy_cycle[j] = cycle;
+      end
+    end
+  end
+
+  // a killed job whose beats all arrive: its slot reads free within KILL_RELEASE_BOUND of the
+  // last of the kill, its last beat and its last write response, and within RECOVERY_BOUND of
+  // the kill
+  task automatic check_release(input int j);
+    int from;
+    int bytes;
+    string order;
+    string after;
+    from = kill_cycle[j];
+    if (last_beat_cycle[j] > from) from = last_beat_cycle[j];
+    if (last_b_cycle[j] > from) from = last_b_cycle[j];
+    release_cycle[j] = last_busy_cycle[j] + 1;
+    if (release_cycle[j] < from) release_cycle[j] = from;
+    bytes = 0;
+    for (int n = 0; n < job_n_bytes[j]; n++) if (mem.exists(job_addr[j] + n)) bytes++;
+    case (job_kill[j])
+      KILL_FIRST: order = "kill before the first beat";
+      KILL_MIDDLE: order = "kill in the middle of a block";
+      KILL_LAST_BEAT:
+      order = (coincide[j] > 0) ? "kill with the last beat" :
+          "kill with the last beat on offer, beat taken later";
+      default: order = "kill after the last beat, writes held";
+    endcase
+    after = ", next job behind";
+    if (job_idle[j] != 0) after = ", then idle";
+    $display("job %0d slot %0d %s%s: kill %0d, last beat %0d, last response %0d", j, job_slot[j],
+             order, after, kill_cycle[j], last_beat_cycle[j], last_b_cycle[j]);
+    $display(
+        "job %0d: %0d beats after the kill, %0d bytes written, free %0d cycles after the last event and %0d after the kill",
+        j, beats_after_kill[j], bytes, release_cycle[j] - from, release_cycle[j] - kill_cycle[j]);
+    if (kill_cycle[j] < 0 || last_beat_cycle[j] < 0) begin
+      $display("ERROR: job %0d never reached its kill order", j);
+      errors++;
+    end
+    if (job_kill[j] == KILL_LAST_BEAT && coincide[j] <= 0) begin
+      $display("ERROR: job %0d last beat not taken in the kill cycle", j);
+      errors++;
+    end
+    if (job_kill[j] == KILL_BEFORE_WRITE) begin
+      if (last_aw_offer[j] > last_beat_cycle[j]) begin
+        $display("job %0d: last write burst offered in cycle %0d, kill seen in cycle %0d", j,
+                 last_aw_offer[j], kill_cycle[j] + 1);
+      end else begin
+        $display("job %0d: no write burst offered between the last beat and the kill", j);
+      end
+    end
+    if (job_kill[j] == KILL_FIRST && (beats_after_kill[j] == 0 || bytes != 0)) begin
+      $display("ERROR: job %0d killed first: %0d beats after the kill, %0d bytes written", j,
+               beats_after_kill[j], bytes);
+      errors++;
+    end
+    if (release_cycle[j] - from > KILL_RELEASE_BOUND ||
+        release_cycle[j] - kill_cycle[j] > RECOVERY_BOUND) begin
+      $display("ERROR: job %0d slot %0d free %0d cycles after its last event (bound %0d)", j,
+               job_slot[j], release_cycle[j] - from, KILL_RELEASE_BOUND);
+      errors++;
+    end
+  endtask
+
   // job results
   always @(posedge i_clk) begin
     int j;
@@ -411,6 +618,7 @@ module tb_crc;
         errors++;
       end else begin
         job_done[j] = 1;
+        expected_seen++;
         // a response still in the memory's queue counts as outstanding
         if (job_outstanding[j] != 0 || job_bursts[j] == 0) begin
           $display("ERROR: job %0d result with %0d writes outstanding", j, job_outstanding[j]);
@@ -435,6 +643,7 @@ module tb_crc;
     errors = 0;
     cycle = 0;
     results_seen = 0;
+    expected_seen = 0;
     w_beat = 0;
     n_jobs = 0;
     n_results = 0;
@@ -446,12 +655,24 @@ module tb_crc;
       kill_armed[j] = 0;
       kill_clear[j] = 0;
       kill_settle[j] = 0;
+      kill_due[j] = -1;
+      last_beat_cycle[j] = -1;
+      last_b_cycle[j] = -1;
+      last_busy_cycle[j] = -1;
+      last_aw_offer[j] = -1;
+      coincide[j] = 0;
+      beats_after_kill[j] = 0;
     end
+    aw_block = 1'b0;
+    aw_block_end = -1;
+    aw_offered = 1'b0;
+    aw_pending = 0;
     read_jobs();
     i_rst_n = 1'b0;
     repeat (5) @(posedge i_clk);
     i_rst_n <= 1'b1;
-    wait (results_seen == n_results);
+    // every expected result, and every job fed
+    wait (expected_seen == n_results && feed_job == n_jobs);
     repeat (50) @(posedge i_clk);
     // every output byte, and nothing else
     written = 0;
@@ -474,8 +695,9 @@ module tb_crc;
       $display("ERROR: busy %h after the last result", busy);
       errors++;
     end
+    for (int j = 0; j < n_jobs; j++) if (job_kill[j] >= KILL_FIRST) check_release(j);
     for (int j = 0; j < n_jobs; j++) begin
-      if (job_kill[j] != 0 && (kill_cycle[j] < 0 || kill_clear[j] == 0)) begin
+      if (job_kill[j] != 0 && job_kill[j] < KILL_FIRST && (kill_cycle[j] < 0 || kill_clear[j] == 0)) begin
         $display("ERROR: job %0d kill issued %0d, busy cleared %0d", j, kill_cycle[j] >= 0,
                  kill_clear[j]);
         errors++;
