@@ -571,6 +571,7 @@ module tb_ctl;
   int busy_delay = 0;
   int busy_start[64];
   logic fe_ready_en = 1'b1;
+  logic be_ready_en = 1'b1;
   int slot_left[64];
   logic slot_running[64];
   int kill_drain[64];
@@ -589,7 +590,7 @@ module tb_ctl;
   int field_checks = 0;
 
   assign fe_job_ready = fe_ready_en;
-  assign be_job_ready = 1'b1;
+  assign be_job_ready = be_ready_en;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -805,6 +806,75 @@ module tb_ctl;
           break;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // offers to mh_chest and mh_rrec: each is held until taken or withdrawn in the cycle its kill
+  // goes out, and a kill never goes out in the cycle its job is taken or the cycle after
+
+  logic fe_offer_r = 1'b0;
+  logic be_offer_r = 1'b0;
+  fe_job_t fe_offer_job_r;
+  be_job_t be_offer_job_r;
+  int fe_withdrawn = 0;
+  int be_withdrawn = 0;
+  int fe_take_cycle[64];
+  int be_take_cycle[64];
+  int slot_kill_cycle[64];
+
+  initial begin
+    for (int s = 0; s < 64; s++) begin
+      fe_take_cycle[s]   = -10;
+      be_take_cycle[s]   = -10;
+      slot_kill_cycle[s] = -10;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fe_offer_r = 1'b0;
+      be_offer_r = 1'b0;
+    end else begin
+      if (fe_offer_r && !(fe_job_valid && fe_job.slot == fe_offer_job_r.slot)) begin
+        if (kill_valid && kill_slot == fe_offer_job_r.slot) fe_withdrawn++;
+        else
+          fail($sformatf(
+               "front-end offer of slot %0d withdrawn without its kill", fe_offer_job_r.slot));
+      end else if (fe_offer_r && fe_job_valid && fe_job != fe_offer_job_r) begin
+        fail("front-end job changed while offered");
+      end
+      if (be_offer_r && !(be_job_valid && be_job.slot == be_offer_job_r.slot)) begin
+        if (kill_valid && kill_slot == be_offer_job_r.slot) be_withdrawn++;
+        else
+          fail($sformatf(
+               "back-end offer of slot %0d withdrawn without its kill", be_offer_job_r.slot));
+      end else if (be_offer_r && be_job_valid && be_job != be_offer_job_r) begin
+        fail("back-end job changed while offered");
+      end
+      if (kill_valid && fe_job_valid && fe_job.slot == kill_slot) begin
+        fail($sformatf("front-end offer of slot %0d up in the cycle of its kill", kill_slot));
+      end
+      if (kill_valid && be_job_valid && be_job.slot == kill_slot) begin
+        fail($sformatf("back-end offer of slot %0d up in the cycle of its kill", kill_slot));
+      end
+      if (fe_job_valid && fe_job_ready) fe_take_cycle[fe_job.slot] = cycle;
+      if (be_job_valid && be_job_ready) be_take_cycle[be_job.slot] = cycle;
+      if (kill_valid) begin
+        slot_kill_cycle[kill_slot] = cycle;
+        if (cycle - fe_take_cycle[kill_slot] < 2 || cycle - be_take_cycle[kill_slot] < 2) begin
+          fail($sformatf(
+               "kill of slot %0d %0d cycles after its front-end take, %0d after back-end",
+               kill_slot,
+               cycle - fe_take_cycle[kill_slot],
+               cycle - be_take_cycle[kill_slot]
+               ));
+        end
+      end
+      fe_offer_r = fe_job_valid && !fe_job_ready;
+      fe_offer_job_r = fe_job;
+      be_offer_r = be_job_valid && !be_job_ready;
+      be_offer_job_r = be_job;
     end
   end
 
@@ -1158,6 +1228,7 @@ module tb_ctl;
     test_encode_kill();
     test_handshake_stalls();
     test_event_collisions();
+    test_offer_withdraw();
 
     check_statistics();
     $display("job field checks %0d, statistics checked after %0d tests", field_checks, stat_tests);
@@ -1957,6 +2028,151 @@ module tb_ctl;
     if (cpl_prod != 13'd4) fail($sformatf("CPL_PROD %0d with a full ring of 4", cpl_prod));
     consume_en <= 1'b1;
     wait_completed(16, 5000);
+  endtask
+
+  function automatic string take_text(input logic taken, input int at);
+    if (!taken) return "none";
+    return $sformatf("at %0d", at);
+  endfunction
+
+  // one job offered to mh_chest and mh_rrec, each side held or open, killed by a carrier abort
+  // (kind 0) or a late report (kind 1) while a held side offers it; a held side opens ready_at
+  // cycles after the kill event, or never when negative; returns the cycles from the kill event
+  // to the kill and whether a held side took the job before its kill
+  task automatic offer_kill_case(input int proc, input int carrier, input int subframe,
+                                 input logic fe_hold, input logic be_hold, input int kind,
+                                 input int ready_at, output int kill_delay, output logic taken);
+    int slot;
+    int start;
+    int event_cycle;
+    int first;
+    int case_start;
+    int fe_withdrawn_before;
+    int be_withdrawn_before;
+    logic fe_taken;
+    logic be_taken;
+    status_e status;
+    status = (kind == 0) ? ST_ABORTED : ST_LATE;
+    first = completed;
+    case_start = cycle;
+    fe_withdrawn_before = fe_withdrawn;
+    be_withdrawn_before = be_withdrawn;
+    fe_ready_en <= !fe_hold;
+    be_ready_en <= !be_hold;
+    post(good(proc, carrier, subframe, far_deadline()), status);
+    post(good(proc + 1, (carrier + 1) % 4, subframe, far_deadline()), ST_OK);
+    while (acquires != posted) @(posedge i_clk);
+    subframe_ready(carrier, subframe);
+    slot  = -1;
+    start = cycle;
+    while (slot < 0 && cycle - start < 2000) begin
+      @(posedge i_clk);
+      if (fe_job_valid && !fe_job_ready && fe_job.carrier == 2'(carrier)) slot = int'(fe_job.slot);
+      if (be_job_valid && !be_job_ready && be_job.harq_proc == 11'(proc)) slot = int'(be_job.slot);
+    end
+    if (slot < 0) begin
+      fail($sformatf("process %0d never held at its offer", proc));
+      slot = 0;
+    end
+    repeat (20) @(posedge i_clk);
+    event_cycle = cycle;
+    for (int t = 0; t < 600 && slot_kill_cycle[slot] < event_cycle; t++) begin
+      if (t == 0 && kind == 0) car_abort[carrier] <= 1'b1;
+      if (t == 0 && kind == 1) begin
+        late_valid <= 1'b1;
+        late_slot  <= 6'(slot);
+      end
+      if (t == 1) begin
+        car_abort  <= '0;
+        late_valid <= 1'b0;
+      end
+      if (t == ready_at) begin
+        fe_ready_en <= 1'b1;
+        be_ready_en <= 1'b1;
+      end
+      @(posedge i_clk);
+    end
+    car_abort  <= '0;
+    late_valid <= 1'b0;
+    kill_delay = slot_kill_cycle[slot] - event_cycle;
+    if (slot_kill_cycle[slot] < event_cycle) fail($sformatf("slot %0d never killed", slot));
+    repeat (10) @(posedge i_clk);
+    fe_ready_en <= 1'b1;
+    be_ready_en <= 1'b1;
+    fe_taken = fe_take_cycle[slot] >= case_start;
+    be_taken = be_take_cycle[slot] >= case_start;
+    taken = fe_hold && fe_taken || be_hold && be_taken;
+    if (fe_taken && fe_take_cycle[slot] > slot_kill_cycle[slot] ||
+        be_taken && be_take_cycle[slot] > slot_kill_cycle[slot])
+      fail($sformatf("slot %0d taken after its kill", slot));
+    if (!fe_hold && !fe_taken || !be_hold && !be_taken)
+      fail($sformatf("slot %0d not taken by the open side", slot));
+    // a held side either took the job before its kill or had its offer withdrawn, never both
+    if (fe_withdrawn - fe_withdrawn_before != int'(fe_hold && !fe_taken) ||
+        be_withdrawn - be_withdrawn_before != int'(be_hold && !be_taken)) begin
+      fail($sformatf(
+           "slot %0d: %0d front-end and %0d back-end withdrawals",
+           slot,
+           fe_withdrawn - fe_withdrawn_before,
+           be_withdrawn - be_withdrawn_before
+           ));
+    end
+    subframe_ready((carrier + 1) % 4, subframe);
+    wait_completed(first + 2, 5000);
+    foreach (expect_by_index[i]) begin
+      if (expect_by_index[i].proc == proc && expect_by_index[i].done &&
+          expect_by_index[i].cpl_cycle - event_cycle > 4000) begin
+        fail($sformatf(
+             "process %0d completed %0d cycles after the kill event",
+             proc,
+             expect_by_index[i].cpl_cycle - event_cycle
+             ));
+      end
+    end
+    if (rel_invalidate[proc] != 1) fail($sformatf("killed process %0d not invalidated", proc));
+    $display(
+        "  process %0d, front end %s, rate recovery %s, %s, ready from %0d: kill at %0d, front-end take %s, back-end take %s",
+        proc, fe_hold ? "held" : "open", be_hold ? "held" : "open",
+        (kind == 0) ? "abort" : "late report", ready_at, kill_delay, take_text(
+        fe_taken, fe_take_cycle[slot] - event_cycle), take_text(
+        be_taken, be_take_cycle[slot] - event_cycle));
+  endtask
+
+  // offers withdrawn with their kill on either side, then the kill swept across the cycle in
+  // which the held offer is taken
+  task automatic test_offer_withdraw();
+    int   delay;
+    int   base;
+    logic taken;
+    int   n_taken;
+    int   n_withdrawn;
+    $display("[%0d] offer withdrawn with its kill", cycle);
+    reset_dut(4, 4);
+    run_cycles = 300;
+    offer_kill_case(2000, 0, 700, 1'b1, 1'b0, 0, -1, delay, taken);
+    if (taken) fail("front-end offer taken although never ready");
+    offer_kill_case(2002, 1, 701, 1'b0, 1'b1, 1, -1, delay, taken);
+    if (taken) fail("back-end offer taken although never ready");
+    offer_kill_case(2004, 2, 702, 1'b1, 1'b1, 1, -1, delay, taken);
+    base = delay;
+    offer_kill_case(2006, 3, 703, 1'b1, 1'b0, 1, -1, delay, taken);
+    if (fe_withdrawn + be_withdrawn < 4) begin
+      fail($sformatf("%0d front-end and %0d back-end offers withdrawn", fe_withdrawn, be_withdrawn
+           ));
+    end
+    n_taken = 0;
+    n_withdrawn = 0;
+    for (int d = base - 3; d <= base + 2; d++) begin
+      for (int side = 0; side < 3; side++) begin
+        offer_kill_case(2010 + 2 * (3 * (d - base + 3) + side), side, 710 + d - base, side != 1,
+                        side != 0, 1, (d < 0) ? 0 : d, delay, taken);
+        if (taken) n_taken++;
+        else n_withdrawn++;
+      end
+    end
+    $display("  kill against the take: %0d taken first, %0d withdrawn", n_taken, n_withdrawn);
+    if (n_taken == 0 || n_withdrawn == 0) fail("the sweep did not reach both outcomes");
+    run_cycles = 100;
   endtask
 
 endmodule
