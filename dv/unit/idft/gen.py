@@ -22,6 +22,11 @@ QUEUE_JOB_SYMBOLS = 12
 # same slot each killed as soon as its symbol is in, then a live job in that slot
 EPOCH_SLOTS = (40, 41)
 EPOCH_SHORT_JOBS = 7
+# cut-short phase: one-symbol jobs each killed after its first element, one per cycle, more
+# than the arrival-time queue holds, then live jobs behind them in their own slots
+CUT_SHORT_JOBS = 120
+CUT_SHORT_SLOTS = 50
+CUT_SHORT_LIVE = ((100, 60), (5, 61))
 COEF_FRAC = 14
 
 
@@ -133,8 +138,11 @@ def main(out_dir):
     epoch_jobs = [(4, 5, 0, 2, live_slot), (2, 5, 2, 2, dead_slot)]
     epoch_jobs += [(1, 5, 2, 1, dead_slot)] * EPOCH_SHORT_JOBS
     epoch_jobs += [(3, 5, 0, SYMBOLS_PER_JOB, dead_slot)]
+    cut_jobs = [(1, 6, 3, 1, i % CUT_SHORT_SLOTS) for i in range(CUT_SHORT_JOBS)]
+    cut_jobs += [(m, 6, 0, SYMBOLS_PER_JOB, slot) for m, slot in CUT_SHORT_LIVE]
     jobs = [(m, phase, kill, SYMBOLS_PER_JOB, None) for m, phase, kill in jobs]
     jobs += [(m, phase, kill, count, None) for m, phase, kill, count in queue_jobs]
+    jobs += cut_jobs
     jobs += epoch_jobs
     write_twiddles(os.path.join(out_dir, "idft_twiddle.txt"))
     write_bfly_coefficients(os.path.join(out_dir, "idft_bfly_coef.txt"))

@@ -19,6 +19,9 @@ module tb_idft;
   localparam int DRAIN = 12000;
   // the next job of a killed slot starts after the busy check of the kill
   localparam int KILL_HOLD = 4;
+  // an arrival time leaves its queue once its symbol has waited this long, so a held input
+  // element waits no longer (architecture, inverse DFT)
+  localparam int STAMP_WAIT = 1200;
   // Twiddle error budget in 2^-14: quarter-wave table at 2^-15 (1/4), first-order correction
   // (1/4 for its rounding, 0.08 for the second-order term), phase truncation (0.02) and the
   // output rounding (1/2). Any rounding to nearest keeps its mean error within half an LSB.
@@ -80,10 +83,10 @@ module tb_idft;
 
   int errors = 0;
 
-  // phases 0, 3 and 4 run with input and output at full rate, phase 5 with the input at full
+  // phases 0, 3, 4 and 6 run with input and output at full rate, phase 5 with the input at full
   // rate and the output held for EPOCH_STALL cycles
   function automatic bit full_rate(int s);
-    return sym_phase[s] == 0 || sym_phase[s] == 3 || sym_phase[s] == 4;
+    return sym_phase[s] == 0 || sym_phase[s] == 3 || sym_phase[s] == 4 || sym_phase[s] == 6;
   endfunction
 
   function automatic bit full_rate_in(int s);
@@ -162,6 +165,9 @@ module tb_idft;
   int kill_after = 0;
   int kill_hold = 0;
   int epoch_started = 0;
+  int cut_started = 0;
+  int cut_short = 0;
+  int last_cut_cycle = -1;
   int stall_active = 0;
   int stall_start = 0;
 
@@ -201,14 +207,26 @@ module tb_idft;
   endtask
 
   always @(posedge clk) begin
+    bit cut_now;
     if (rst_n && !in_done) begin
       kill_valid <= 1'b0;
+      cut_now = 1'b0;
       if (skip_pending != 0) begin
         skip_pending = 0;
         skip_job();
         eq_valid <= 1'b0;
       end else begin
-        if (eq_valid && eq_ready) begin
+        if (eq_valid && eq_ready && sym_kill[in_sym] == 3 && in_k == 0) begin
+          // cut short after its first element, with nothing offered in the kill cycle
+          kill_valid <= 1'b1;
+          kill_slot  <= SLOT_W'(sym_slot[in_sym]);
+          kill_jobs.push_back(sym_job[in_sym]);
+          kills++;
+          cut_short++;
+          last_cut_cycle = cycle;
+          skip_job();
+          cut_now = 1'b1;
+        end else if (eq_valid && eq_ready) begin
           if (in_k == sym_size[in_sym] - 1) begin
             if (sym_kill[in_sym] == 2 && sym_last_job[in_sym] != 0) kill_after = in_sym + 1;
             in_k = 0;
@@ -217,7 +235,9 @@ module tb_idft;
             in_k++;
           end
         end
-        if (kill_after != 0) begin
+        if (cut_now) begin
+          eq_valid <= 1'b0;
+        end else if (kill_after != 0) begin
           kill_valid <= 1'b1;
           kill_slot  <= SLOT_W'(sym_slot[kill_after-1]);
           kill_jobs.push_back(sym_job[kill_after-1]);
@@ -250,7 +270,11 @@ module tb_idft;
             eq_valid <= 1'b0;
           end else if (sym_phase[in_sym] == 5 && epoch_started == 0 && out_sym < in_sym) begin
             eq_valid <= 1'b0;
+          end else if (sym_phase[in_sym] == 6 && cut_started == 0 && out_sym < in_sym) begin
+            // the cut-short phase starts on an empty unit, so only the arrival times hold it
+            eq_valid <= 1'b0;
           end else if (full_rate_in(in_sym) || ($urandom % 10) < 7) begin
+            if (sym_phase[in_sym] == 6) cut_started = 1;
             if (sym_phase[in_sym] == 5 && epoch_started == 0) begin
               epoch_started = 1;
               stall_active  = 1;
@@ -311,6 +335,14 @@ module tb_idft;
   int step_idle[MAX_STEPS];
   int step_stall[MAX_STEPS];
   int in_first_cycle[MAX_SYMBOLS];
+  int cut_hold = 0;
+  int cut_hold_start = 0;
+  int cut_hold_end = 0;
+  int cut_holds = 0;
+  int cut_hold_max = 0;
+  int cut_hold_max_start = 0;
+  int cut_hold_max_cuts = 0;
+  int cut_hold_total = 0;
   int latency_min = 0;
   int latency_max = 0;
 
@@ -333,6 +365,21 @@ module tb_idft;
       else td_ready <= (out_sym < n_symbols && full_rate_in(out_sym)) || (($urandom % 10) < 7);
       if (eq_valid && !eq_ready && in_sym < n_symbols && sym_phase[in_sym] == 3) begin
         in_stall[in_sym]++;
+      end
+      // input held in the cut-short phase
+      if (eq_valid && !eq_ready && in_sym < n_symbols && sym_phase[in_sym] == 6) begin
+        if (cut_hold == 0) cut_hold_start = cycle;
+        cut_hold++;
+      end else if (cut_hold > 0) begin
+        cut_holds++;
+        if (cut_hold > cut_hold_max) begin
+          cut_hold_max = cut_hold;
+          cut_hold_max_start = cut_hold_start;
+          cut_hold_max_cuts = cut_short;
+        end
+        cut_hold_end = cycle;
+        cut_hold_total += cut_hold;
+        cut_hold = 0;
       end
       if (cycle > WATCHDOG) begin
         $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d symbols out", cycle, out_sym,
@@ -398,7 +445,8 @@ module tb_idft;
             exp_im[idx]
         );
     end
-    if (full_rate(s) && (out_k != 0 || sym_index[s] != 0)) begin
+    // the cut-short phase holds its input between symbols, so its output gaps are not counted
+    if (full_rate(s) && sym_phase[s] != 6 && (out_k != 0 || sym_index[s] != 0)) begin
       if (cycle - last_out_cycle > max_job_gap) max_job_gap = cycle - last_out_cycle;
     end
     if (sym_phase[s] == 3 && out_k == 0) begin
@@ -481,6 +529,25 @@ module tb_idft;
           finish();
         end
       join_none
+    end
+  endtask
+
+  // the input hold caused by symbols cut short by kills, against the wait of an arrival time
+  task automatic report_cut_short();
+    $display("cut-short phase: %0d symbols cut short, %0d input holds of %0d cycles in all",
+             cut_short, cut_holds, cut_hold_total);
+    $display(
+        "longest input hold %0d cycles (bound %0d), from cycle %0d after %0d symbols cut short",
+        cut_hold_max, STAMP_WAIT, cut_hold_max_start, cut_hold_max_cuts);
+    $display("last input hold ended %0d cycles after the last symbol was cut short",
+             cut_hold_end - last_cut_cycle);
+    if (cut_hold_max > STAMP_WAIT) begin
+      errors++;
+      $display("ERROR: input held longer than an arrival time waits");
+    end
+    if (cut_short < IDFT_STAMP_DEPTH + 10 || cut_hold_max == 0) begin
+      errors++;
+      $display("ERROR: the cut-short phase did not fill the arrival-time queue");
     end
   endtask
 
@@ -570,6 +637,7 @@ module tb_idft;
              max_job_gap, MAX_JOB_GAP);
     if (max_job_gap > MAX_JOB_GAP) errors++;
     report_steps();
+    report_cut_short();
     report_queues();
     report_twiddles();
     report_bias();
