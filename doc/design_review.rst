@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C15 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C16 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros and the hold rule of the internal
 handshakes) and from the closure of the functional findings. The last column
@@ -229,5 +229,10 @@ names the test or run that covers each case, or says that none does yet.
    * - C15
      - A RETX job aborted just after its first code block had been combined and written back completes ABORTED with RETX set, but 11,392 cycles after the abort, above the 4,000-cycle bound and about as late as without the abort.
      - serious
-     - The kill reached mh_tdec in the cycle in which it started the killed job's next block. The input buffer marks a block killed one cycle after the kill, and the decoder compared the kill only with the header of a running block, so the block was started and decoded to the end. mh_crc then took its beats as the start of a new job and held the slot busy until the next job's beats reached it. A kill in the start cycle now releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. Before the fix, a kill there was compared with the previous block's header. mh_crc is unchanged and still holds a slot busy if a block of a killed job reaches it after the kill.
+     - The kill reached mh_tdec in the cycle in which it started the killed job's next block. The input buffer marks a block killed one cycle after the kill, and the decoder compared the kill only with the header of a running block, so the block was started and decoded to the end. mh_crc then took its beats as the start of a new job and held the slot busy until the next job's beats reached it. A kill in the start cycle now releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. Before the fix, a kill there was compared with the previous block's header. mh_crc's own part is row C16.
      - ``make top T=abort_retx_combined`` (recovery 698 cycles), assertion ``a_kill_stops_block`` in ``mh_tdec``, ``make unit T=tdec``
+   * - C16
+     - A job is killed before its decoded beats reach mh_crc, and its block arrives after the kill with no other job behind it. mh_crc compared the kill only with what it held in the kill cycle, so it took the late block as the start of a new job. A whole job that arrived after its kill was written out and reported, and a later block of a killed job held the slot busy until the next job's beats arrived, so on an idle block the killed job never completed. In a second case a kill in the middle of a job's input, whose remaining beats never came, left a drop mark on the slot, and the next job admitted into that slot was dropped whole when no beat of another slot reached mh_crc first.
+     - serious
+     - mh_ctl exports its killed state per slot (``o_killed``), set in the cycle of the kill and cleared when a new job is admitted into the slot. mh_crc drops every input beat, staged beat, queued burst and result of a slot whose bit is set, as well as of the slot that the kill names in that cycle, and the drop mark is gone. A kill that meets the next job's first beat in the last cycle of a job now clears only the killed job's state.
+     - assertions ``a_killed_beat_dropped``, ``a_killed_not_staged``, ``a_killed_job_closed``, ``a_killed_no_burst``, ``a_killed_no_result`` and ``a_killed_stays_free`` in ``mh_crc`` in every test that contains it, ``make top T=abort_retx_combined``; the unit cases with the kill ahead of the beats are not yet in ``make unit T=crc``

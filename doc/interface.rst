@@ -550,6 +550,43 @@ cycles at K = 6,144.
      - 16
      - 5,703
 
+Kill path
+~~~~~~~~~
+
+Inside the block a job is ended by the kill path of ``mh_ctl``. In the cycle
+in which ``o_kill_valid`` names a slot, the slot's bit of ``o_killed`` is set,
+and it stays set until a new job is admitted into the slot. A slot is admitted
+again only after every unit has released it. Every unit discards the killed
+job's work in the cycle of the kill and waits only for the bus requests that it
+has already issued.
+
+The kill and the killed job's data may reach a unit in either order. A beat,
+block or burst of a killed slot that reaches a unit after the kill is discarded
+as if it had been there at the kill. ``mh_crc`` receives ``o_killed`` as
+``i_killed`` and counts a slot as killed in a cycle in which its ``i_killed``
+bit is set or ``i_kill_valid`` names it. Its rules are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - ``mh_crc``
+   * - a decoded beat of a killed slot at the input
+     - taken (``o_bits_ready`` high) and discarded, whatever came before it
+   * - beats of the slot inside the unit at the kill
+     - discarded in that cycle, and no burst is issued for them
+   * - a burst of the slot issued before the kill
+     - completed and answered, with no result
+   * - the job result
+     - ``o_res_valid`` never names a slot that was killed in the cycle before
+   * - the busy bit
+     - never set again while the slot is killed. It clears once the bursts
+       issued before the kill have been answered and the discarded bursts have
+       left the four-entry burst queue.
+
+The beats, bursts and results of other jobs do not change, also when their
+beats directly follow the killed job's.
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 

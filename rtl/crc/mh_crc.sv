@@ -30,6 +30,7 @@ module mh_crc
     output job_result_t                   o_res,
     input  logic                          i_kill_valid,
     input  logic        [     SLOT_W-1:0] i_kill_slot,
+    input  logic        [N_JOB_SLOTS-1:0] i_killed,
     output logic        [N_JOB_SLOTS-1:0] o_busy
 );
 
@@ -81,6 +82,11 @@ module mh_crc
     logic last;
   } wbeat_t;
 
+  // a slot is killed from its kill until mh_ctl admits a new job into it
+  function automatic logic slot_killed(input logic [SLOT_W-1:0] slot);
+    return i_killed[slot] || (i_kill_valid && (slot == i_kill_slot));
+  endfunction
+
   // input stage
   logic              job_active_r;
   logic [SLOT_W-1:0] job_slot_r;
@@ -89,19 +95,19 @@ module mh_crc
   logic              kill_in;
   logic [   K_W-1:0] cb_beat;
   logic [SLOT_W-1:0] in_slot_r;
-  logic              drop_r;
-  logic [SLOT_W-1:0] drop_slot_r;
   logic              accept;
   logic [   K_W-1:0] cb_beat_r;
   logic              room;
 
-  // a kill restarts the block count at once, even when the next job's beat is taken in that cycle
-  assign kill_in = i_kill_valid && in_job_r && (in_slot_r == i_kill_slot);
-  assign cb_beat = kill_in ? '0 : cb_beat_r;
-  assign dropping = (drop_r && (i_bits_hdr.slot == drop_slot_r)) ||
-      (i_kill_valid && (i_bits_hdr.slot == i_kill_slot));
+  // Every beat of a killed slot is taken and dropped, whether it arrives before or after the
+  // kill, so a block that an upstream unit lets through late never opens a job here.
+  assign dropping = slot_killed(i_bits_hdr.slot);
   assign o_bits_ready = dropping || room;
-  assign accept = i_bits_valid && o_bits_ready && !dropping;
+  assign accept = i_bits_valid && room && !dropping;
+
+  // a kill restarts the block count at once, even when the next job's beat is taken in that cycle
+  assign kill_in = in_job_r && slot_killed(in_slot_r);
+  assign cb_beat = kill_in ? '0 : cb_beat_r;
 
   // bytes of the beat that belong to the transport block stream
   logic [1:0]             keep;
@@ -134,19 +140,16 @@ module mh_crc
   cb_result_t                              a_result_r;
   logic                                    a_kill;
 
-  assign a_kill = i_kill_valid && a_valid_r && (a_slot_r == i_kill_slot);
+  assign a_kill = a_valid_r && slot_killed(a_slot_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
       cb_beat_r <= '0;
-      drop_r <= 1'b0;
-      in_job_r <= 1'b0;
+      in_job_r  <= 1'b0;
     end else begin
       a_valid_r <= accept;
       if (accept) cb_beat_r <= i_bits.last ? '0 : cb_beat + 1'b1;
-      if (i_bits_valid && dropping && i_bits.last && i_bits_hdr.last_cb) drop_r <= 1'b0;
-      else if (i_bits_valid && drop_r && !dropping) drop_r <= 1'b0;
       if (accept) begin
         in_slot_r <= i_bits_hdr.slot;
         in_job_r  <= !(i_bits.last && i_bits_hdr.last_cb);
@@ -154,11 +157,6 @@ module mh_crc
       if (kill_in && !accept) begin
         in_job_r  <= 1'b0;
         cb_beat_r <= '0;
-      end
-      if (kill_in || (i_kill_valid && i_bits_valid && i_bits_hdr.slot == i_kill_slot &&
-                      !(i_bits.last && i_bits_hdr.last_cb))) begin
-        drop_r <= 1'b1;
-        drop_slot_r <= i_kill_slot;
       end
     end
   end
@@ -197,7 +195,7 @@ module mh_crc
   logic                   job_kill;
 
   assign b_valid  = a_valid_r && !a_kill;
-  assign job_kill = i_kill_valid && job_active_r && (job_slot_r == i_kill_slot);
+  assign job_kill = job_active_r && slot_killed(job_slot_r);
   assign tb_bytes = a_tb_bytes_r;
 
   // kept bytes in stream order, one kept byte uses the half update
@@ -348,21 +346,20 @@ module mh_crc
       held_r <= 1'b0;
       final_r <= 1'b0;
       burst_beats_r <= '0;
-    end else if (job_kill) begin
-      job_active_r <= 1'b0;
-      held_r <= 1'b0;
-      final_r <= 1'b0;
-      burst_beats_r <= '0;
     end else begin
+      // A kill in the last cycle of a job can meet the first beat of the next job in stage b.
+      // Only the killed job's state is cleared, because the other beat has already passed a_kill.
       final_r <= b_valid && a_final_r;
       if (b_valid && a_job_first_r) job_active_r <= 1'b1;
-      else if (final_r) job_active_r <= 1'b0;
+      else if (final_r || job_kill) job_active_r <= 1'b0;
       if (beat_write) begin
         if (burst_close) burst_beats_r <= '0;
         else burst_beats_r <= burst_beats_r + 1'b1;
+      end else if (job_kill) begin
+        burst_beats_r <= '0;
       end
       if (burst_close && tb_done) held_r <= 1'b1;
-      else if (final_r) held_r <= 1'b0;
+      else if (final_r || job_kill) held_r <= 1'b0;
     end
   end
 
@@ -492,25 +489,27 @@ module mh_crc
   logic                     aw_load;
   wjob_t                    wq_in;
   logic   [   DESC_PTR_W:0] wq_count;
+  logic                     desc_drop;
 
-  assign wq_in = '{len: desc_head.len, drop: desc_head.killed};
+  assign desc_drop = desc_head.killed || slot_killed(desc_head.slot);
+  assign wq_in = '{len: desc_head.len, drop: desc_drop};
 
   assign track_room = !track_valid_r[track_tail_r];
   assign aw_load = desc_valid_r[desc_head_r] && wq_ready && (!aw_valid_r || i_aw_ready) &&
-      (desc_head.killed || track_room);
+      (desc_drop || track_room);
   assign desc_pop = aw_load;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
     end else begin
-      if (aw_load && !desc_head.killed) aw_valid_r <= 1'b1;
+      if (aw_load && !desc_drop) aw_valid_r <= 1'b1;
       else if (i_aw_ready) aw_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (aw_load && !desc_head.killed) begin
+    if (aw_load && !desc_drop) begin
       o_aw_addr <= desc_head.addr;
       o_aw_len  <= 8'(desc_head.len);
     end
@@ -604,7 +603,7 @@ module mh_crc
       o_res_valid <= 1'b0;
     end else begin
       o_res_valid <= 1'b0;
-      if (aw_load && !desc_head.killed) begin
+      if (aw_load && !desc_drop) begin
         track_r[track_tail_r] <= '{
             slot: desc_head.slot,
             job_last: desc_head.job_last,
@@ -622,7 +621,7 @@ module mh_crc
         track_head_r <= track_head_r + 1'b1;
         if (track_head.job_last) begin
           output_error_r <= 1'b0;
-          o_res_valid <= !track_head.killed;
+          o_res_valid <= !track_head.killed && !slot_killed(track_head.slot);
         end else begin
           output_error_r <= output_error_r || (i_b_resp != RESP_OKAY);
         end
@@ -695,6 +694,34 @@ module mh_crc
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_b_valid |-> track_valid_r[track_head_r] && i_b_id == '0);
+
+  // killed slots
+  logic [N_JOB_SLOTS-1:0] sva_killed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sva_killed_r <= '0;
+    else sva_killed_r <= i_killed;
+  end
+
+  a_killed_beat_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bits_valid && i_killed[i_bits_hdr.slot] |-> o_bits_ready && !accept);
+  a_killed_not_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |-> !sva_killed_r[a_slot_r]);
+  a_killed_job_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_active_r |-> !sva_killed_r[job_slot_r]);
+  a_killed_no_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_load && !desc_drop |-> !i_killed[desc_head.slot]);
+  a_killed_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_valid |-> !sva_killed_r[o_res.slot]);
+
+  for (genvar s = 0; s < N_JOB_SLOTS; s++) begin : g_killed_busy
+    a_killed_stays_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_busy[s]) |-> !sva_killed_r[s]);
+  end
 `endif
 
 endmodule

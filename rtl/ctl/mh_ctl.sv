@@ -129,6 +129,7 @@ module mh_ctl
     // kill path, busy slots of every unit ORed
     output logic                   o_kill_valid,
     output logic [     SLOT_W-1:0] o_kill_slot,
+    output logic [N_JOB_SLOTS-1:0] o_killed,
     input  logic [N_JOB_SLOTS-1:0] i_busy
 );
 
@@ -481,6 +482,7 @@ module mh_ctl
 
   assign o_kill_valid = kill_valid_r;
   assign o_kill_slot  = kill_slot_r;
+  assign o_killed     = killed_r;
 
   // deadline and subframe sweep, one slot per cycle
   always_ff @(posedge i_clk) begin

@@ -209,6 +209,7 @@ module mh_bdm
   job_result_t res;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
+  logic [N_JOB_SLOTS-1:0] killed;
   logic enc_job_valid;
   logic enc_job_ready;
   enc_job_t enc_job;
@@ -465,6 +466,7 @@ module mh_bdm
       .i_enc_done(enc_done),
       .o_kill_valid(kill_valid),
       .o_kill_slot(kill_slot),
+      .o_killed(killed),
       .i_busy(busy)
   );
 
@@ -736,6 +738,7 @@ module mh_bdm
       .o_res(res),
       .i_kill_valid(kill_valid),
       .i_kill_slot(kill_slot),
+      .i_killed(killed),
       .o_busy(busy_crc)
   );
 
