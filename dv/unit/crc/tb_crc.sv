@@ -29,8 +29,8 @@ module tb_crc;
   localparam int RECOVERY_BOUND = 4000;
   // an idle killed job holds the input until its slot has read free for this many cycles
   localparam int HOLD_QUIET = 16;
-  // a burst offered in the cycle after the kill may have been decided before the kill was seen
-  localparam int KILL_AW_GRACE = 3;
+  // a burst first offered in the kill cycle was decided before the kill was seen
+  localparam int KILL_AW_GRACE = 2;
   // a killed slot may still wait behind other jobs' bursts in the unit's queues
   localparam int BUSY_SETTLE = 200;
   localparam int READY_PERCENT = 70;
@@ -63,6 +63,7 @@ module tb_crc;
   logic res_valid;
   job_result_t res;
   logic [N_JOB_SLOTS-1:0] busy;
+  logic [N_JOB_SLOTS-1:0] killed;
 
   // jobs
   int n_jobs;
@@ -165,6 +166,7 @@ module tb_crc;
       .o_res       (res),
       .i_kill_valid(kill_valid),
       .i_kill_slot (kill_slot),
+      .i_killed    (killed),
       .o_busy      (busy)
   );
 
@@ -538,6 +540,47 @@ module tb_crc;
     end
   end
 
+  // killed state of mh_ctl: set from the cycle after the kill, never cleared because no slot is
+  // admitted again here
+  always @(posedge i_clk) begin
+    if (!i_rst_n) killed <= '0;
+    else if (kill_valid) killed[kill_slot] <= 1'b1;
+  end
+
+  // the last cycle in which each killed slot read busy, and no busy bit set again once it has
+  // read free after the kill
+  int busy_freed[MAX_JOBS];
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int j = 0; j < n_jobs; j++) begin
+        if (kill_cycle[j] >= 0 && cycle > kill_cycle[j] + 1) begin
+          if (!busy[job_slot[j]]) begin
+            busy_freed[j] = 1;
+          end else if (busy_freed[j] == 1) begin
+            $display("ERROR: job %0d slot %0d busy again after its kill", j, job_slot[j]);
+            busy_freed[j] = 2;
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // a beat of a killed slot is taken at once and discarded
+  int killed_beats_held = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && bits_valid && !bits_ready && (killed[bits_hdr.slot] ||
+        kill_valid && kill_slot == bits_hdr.slot)) begin
+      if (killed_beats_held < 5) begin
+        $display("ERROR: beat of killed slot %0d not taken", bits_hdr.slot);
+      end
+      killed_beats_held++;
+      errors++;
+    end
+  end
+
   // the last cycle in which each killed slot read busy
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -662,6 +705,7 @@ module tb_crc;
       last_aw_offer[j] = -1;
       coincide[j] = 0;
       beats_after_kill[j] = 0;
+      busy_freed[j] = 0;
     end
     aw_block = 1'b0;
     aw_block_end = -1;
