@@ -118,6 +118,7 @@ module tb_ctl;
   job_result_t res;
   logic kill_valid;
   logic [5:0] kill_slot;
+  logic [63:0] killed;
   logic [63:0] busy;
   logic enc_job_valid;
   logic enc_job_ready;
@@ -229,6 +230,7 @@ module tb_ctl;
       .i_enc_done(enc_done),
       .o_kill_valid(kill_valid),
       .o_kill_slot(kill_slot),
+      .o_killed(killed),
       .i_busy(busy | enc_busy)
   );
 
@@ -878,6 +880,34 @@ module tb_ctl;
     end
   end
 
+  // killed state per slot: set in the cycle of the slot's kill and held until a new job is
+  // admitted into the slot, so no job of a killed slot is offered to a unit
+  logic [63:0] killed_r;
+  int killed_sets = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      killed_r <= '0;
+    end else begin
+      if (kill_valid && !killed[kill_slot])
+        fail($sformatf("slot %0d killed without its killed bit", kill_slot));
+      for (int s = 0; s < 64; s++) begin
+        if (killed[s] && !killed_r[s]) begin
+          killed_sets++;
+          if (!(kill_valid && kill_slot == 6'(s)))
+            fail($sformatf("killed bit of slot %0d set without a kill", s));
+        end
+      end
+      if (fe_job_valid && killed[fe_job.slot])
+        fail($sformatf("front-end offer of killed slot %0d", fe_job.slot));
+      if (be_job_valid && killed[be_job.slot])
+        fail($sformatf("back-end offer of killed slot %0d", be_job.slot));
+      if (enc_job_valid && killed[enc_job.slot])
+        fail($sformatf("encode offer of killed slot %0d", enc_job.slot));
+      killed_r <= killed;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // host: descriptor posting and completion consumption
 
@@ -1231,7 +1261,9 @@ module tb_ctl;
     test_offer_withdraw();
 
     check_statistics();
-    $display("job field checks %0d, statistics checked after %0d tests", field_checks, stat_tests);
+    $display("job field checks %0d, statistics checked after %0d tests, killed bits set %0d",
+             field_checks, stat_tests, killed_sets);
+    if (killed_sets == 0) fail("no killed bit was ever set");
     if (stat_tests < 15) fail("too few tests ended with every completion read");
     if (field_checks < 50) fail("too few dispatched jobs checked field by field");
     if (desc_error_irq_total != error_reads_total) begin
