@@ -2032,7 +2032,7 @@ module tb_ctl;
     repeat (50) @(posedge i_clk);
     if (!idle || slots_used != 0) fail("slots left occupied");
 
-    // an abort waits while its job is handed to a front end that is not ready
+    // an abort of a job offered to a front end that is not ready withdraws the offer
     reset_dut(4, 4);
     run_cycles = 3000;
     fe_ready_en <= 1'b0;
