@@ -220,7 +220,7 @@ names the test or run that covers each case, or says that none does yet.
      - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
      - serious
      - mh_ctl did not kill a job while it was offered to mh_chest and mh_rrec, and mh_rrec takes a job only after it has accumulated its current one, so the kill of the offered job waited 5,436 cycles for the hand-over. The ring halt came about 309,000 cycles before the abort and played no part. A job killed while it is offered is now withdrawn from the offer in the cycle its kill goes out, as an encode offer already was. The slot is locked only while its record is read and in a cycle in which a unit takes it, so a unit still sees a kill at least two cycles after taking the job.
-     - ``make top T=random_48`` (recovery 16 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make formal`` (kill stage bound proved with the withdrawal)
+     - ``make top T=random_48`` (recovery 16 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make formal`` (kill stage bound proved with the withdrawal), ``make unit T=ctl`` (an offer withdrawn on either side, and a kill swept across the cycle in which a held offer is taken)
    * - C14
      - Random traffic, seed 50: a job expected to end LATE by its deadline completes ABORTED by a carrier abort, 6,464 cycles after its post.
      - minor
@@ -235,4 +235,4 @@ names the test or run that covers each case, or says that none does yet.
      - A job is killed before its decoded beats reach mh_crc, and its block arrives after the kill with no other job behind it. mh_crc compared the kill only with what it held in the kill cycle, so it took the late block as the start of a new job. A whole job that arrived after its kill was written out and reported, and a later block of a killed job held the slot busy until the next job's beats arrived, so on an idle block the killed job never completed. In a second case a kill in the middle of a job's input, whose remaining beats never came, left a drop mark on the slot, and the next job admitted into that slot was dropped whole when no beat of another slot reached mh_crc first.
      - serious
      - mh_ctl exports its killed state per slot (``o_killed``), set in the cycle of the kill and cleared when a new job is admitted into the slot. mh_crc drops every input beat, staged beat, queued burst and result of a slot whose bit is set, as well as of the slot that the kill names in that cycle, and the drop mark is gone. A kill that meets the next job's first beat in the last cycle of a job now clears only the killed job's state.
-     - assertions ``a_killed_beat_dropped``, ``a_killed_not_staged``, ``a_killed_job_closed``, ``a_killed_no_burst``, ``a_killed_no_result`` and ``a_killed_stays_free`` in ``mh_crc`` in every test that contains it, ``make top T=abort_retx_combined``; the unit cases with the kill ahead of the beats are not yet in ``make unit T=crc``
+     - assertions ``a_killed_beat_dropped``, ``a_killed_not_staged``, ``a_killed_job_closed``, ``a_killed_no_burst``, ``a_killed_no_result`` and ``a_killed_stays_free`` in ``mh_crc`` in every test that contains it, ``make top T=abort_retx_combined``, ``make unit T=crc`` (kills before the first beat, in the middle of a block, with the last beat and after it, with every beat of the killed job still sent and then idle input or the next job)
