@@ -19,8 +19,8 @@ module tb_idft;
   localparam int DRAIN = 12000;
   // the next job of a killed slot starts after the busy check of the kill
   localparam int KILL_HOLD = 4;
-  // an arrival time leaves its queue once its symbol has waited this long, so a held input
-  // element waits no longer (architecture, inverse DFT)
+  // an arrival falls due once its symbol has waited this long, which frees a place for the
+  // next arrival, so a held input element waits no longer (architecture, inverse DFT)
   localparam int STAMP_WAIT = 1200;
   // Twiddle error budget in 2^-14: quarter-wave table at 2^-15 (1/4), first-order correction
   // (1/4 for its rounding, 0.08 for the second-order term), phase truncation (0.02) and the
@@ -532,7 +532,7 @@ module tb_idft;
     end
   endtask
 
-  // the input hold caused by symbols cut short by kills, against the wait of an arrival time
+  // the input hold caused by symbols cut short by kills, against the wait of an arrival
   task automatic report_cut_short();
     $display("cut-short phase: %0d symbols cut short, %0d input holds of %0d cycles in all",
              cut_short, cut_holds, cut_hold_total);
