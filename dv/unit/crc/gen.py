@@ -63,9 +63,9 @@ def segment(tb_size):
 # kill points: none, in the input stream, as the last burst address is shown, after the last
 # write data beat, just after the last input beat; then with every beat of the job still sent:
 # before its first beat, in the middle of a block, with the last beat, and after the last beat
-# while the output writes are held back
+# while the output writes are held back, and in the cycle of its first beat
 KILLS = ["none", "input", "last_aw", "last_w", "input_done", "first", "middle", "last_beat",
-         "before_write"]
+         "before_write", "with_first"]
 
 
 def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
@@ -164,6 +164,9 @@ def main():
         make_job(rng, 17, 16, 0x0100230000),
         make_job(rng, 18, 15000, 0x0100240000, kill="before_write"),
         make_job(rng, 19, 2000, 0x0100250000),
+        make_job(rng, 21, 4584, 0x0100260000, kill="with_first", idle_after=True),
+        make_job(rng, 22, 15000, 0x0100270000, kill="with_first"),
+        make_job(rng, 23, 608, 0x0100280000),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:

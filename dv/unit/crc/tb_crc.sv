@@ -3,7 +3,7 @@ module tb_crc;
   import mh_pkg::*;
   import mh_crc_pkg::*;
 
-  localparam int MAX_JOBS = 40;
+  localparam int MAX_JOBS = 48;
   localparam int MAX_CBS = 4;
   localparam int MAX_WORDS = K_MAX / 16;
   localparam int MAX_BYTES = 4096;
@@ -18,6 +18,7 @@ module tb_crc;
   localparam int KILL_MIDDLE = 6;
   localparam int KILL_LAST_BEAT = 7;
   localparam int KILL_BEFORE_WRITE = 8;
+  localparam int KILL_WITH_FIRST = 9;
   // kill after the last beat while the address channel is held: one cycle after it, before the
   // last burst is offered (jobs of one block), or four, with that burst offered and not taken
   localparam int BEFORE_WRITE_DELAY = 1;
@@ -187,6 +188,8 @@ module tb_crc;
     fd = $fopen("crc_jobs.txt", "r");
     if (fd == 0) $fatal(1, "TEST FAILED: no crc_jobs.txt");
     void'($fscanf(fd, "%d", n_jobs));
+    if (n_jobs > MAX_JOBS)
+      $fatal(1, "TEST FAILED: %0d jobs, the testbench holds %0d", n_jobs, MAX_JOBS);
     for (int j = 0; j < n_jobs; j++) begin
       void'($fscanf(
           fd,
@@ -326,6 +329,11 @@ module tb_crc;
             send_kill(j);
             input_kill = 1'b1;
             present = 1'b0;
+          end else if (job_kill[j] == KILL_WITH_FIRST && r == 0 && w == 0 && hold_job < 0) begin
+            send_kill(j);
+            input_kill = 1'b1;
+            present = 1'b1;
+            coincide_job = j;
           end else if (job_kill[j] == KILL_MIDDLE && r == middle_cb(
                   j
               ) && w == KILL_WORD && present) begin
@@ -424,7 +432,7 @@ module tb_crc;
                  cycle - kill_cycle[j]);
         errors++;
       end
-      if (j >= 0 && job_kill[j] == KILL_FIRST) begin
+      if (j >= 0 && (job_kill[j] == KILL_FIRST || job_kill[j] == KILL_WITH_FIRST)) begin
         $display("ERROR: job %0d killed before its first beat offers a write burst", j);
         errors++;
       end
@@ -607,6 +615,9 @@ module tb_crc;
     for (int n = 0; n < job_n_bytes[j]; n++) if (mem.exists(job_addr[j] + n)) bytes++;
     case (job_kill[j])
       KILL_FIRST: order = "kill before the first beat";
+      KILL_WITH_FIRST:
+      order = (coincide[j] > 0) ? "kill with the first beat" :
+          "kill with the first beat on offer, beat taken later";
       KILL_MIDDLE: order = "kill in the middle of a block";
       KILL_LAST_BEAT:
       order = (coincide[j] > 0) ? "kill with the last beat" :
@@ -624,7 +635,7 @@ module tb_crc;
       $display("ERROR: job %0d never reached its kill order", j);
       errors++;
     end
-    if (job_kill[j] == KILL_LAST_BEAT && coincide[j] <= 0) begin
+    if ((job_kill[j] == KILL_LAST_BEAT || job_kill[j] == KILL_WITH_FIRST) && coincide[j] <= 0) begin
       $display("ERROR: job %0d last beat not taken in the kill cycle", j);
       errors++;
     end
@@ -636,7 +647,8 @@ module tb_crc;
         $display("job %0d: no write burst offered between the last beat and the kill", j);
       end
     end
-    if (job_kill[j] == KILL_FIRST && (beats_after_kill[j] == 0 || bytes != 0)) begin
+    if ((job_kill[j] == KILL_FIRST || job_kill[j] == KILL_WITH_FIRST) &&
+        (beats_after_kill[j] == 0 || bytes != 0)) begin
       $display("ERROR: job %0d killed first: %0d beats after the kill, %0d bytes written", j,
                beats_after_kill[j], bytes);
       errors++;
