@@ -221,7 +221,7 @@ names the test or run that covers each case, or says that none does yet.
      - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
      - serious
      - mh_ctl did not kill a job while it was offered to mh_chest and mh_rrec, and mh_rrec takes a job only after it has accumulated its current one, so the kill of the offered job waited 5,436 cycles for the hand-over. The ring halt came about 309,000 cycles before the abort and played no part. A job killed while it is offered is now withdrawn from the offer in the cycle its kill goes out, as an encode offer already was. The slot is locked only while its record is read and in a cycle in which a unit takes it, so a unit still sees a kill at least two cycles after taking the job.
-     - ``make top T=random_48`` (recovery 16 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make formal`` (kill stage bound proved with the withdrawal)
+     - ``make top T=random_48`` (recovery 16 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make formal`` (kill stage bound proved with the withdrawal), ``make unit T=ctl`` (an offer withdrawn on either side, and a kill swept across the cycle in which a held offer is taken)
    * - C14
      - Random traffic, seed 50: a job expected to end LATE by its deadline completes ABORTED by a carrier abort, 6,464 cycles after its post.
      - minor
@@ -230,10 +230,15 @@ names the test or run that covers each case, or says that none does yet.
    * - C15
      - A RETX job aborted just after its first code block had been combined and written back completes ABORTED with RETX set, but 11,392 cycles after the abort, above the 4,000-cycle bound and about as late as without the abort.
      - serious
-     - The kill reached mh_tdec in the cycle in which it started the killed job's next block. The input buffer marks a block killed one cycle after the kill, and the decoder compared the kill only with the header of a running block, so the block was started and decoded to the end. mh_crc then took its beats as the start of a new job and held the slot busy until the next job's beats reached it. A kill in the start cycle now releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. Before the fix, a kill there was compared with the previous block's header. mh_crc is unchanged and still holds a slot busy if a block of a killed job reaches it after the kill.
+     - The kill reached mh_tdec in the cycle in which it started the killed job's next block. The input buffer marks a block killed one cycle after the kill, and the decoder compared the kill only with the header of a running block, so the block was started and decoded to the end. mh_crc then took its beats as the start of a new job and held the slot busy until the next job's beats reached it. A kill in the start cycle now releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. Before the fix, a kill there was compared with the previous block's header. mh_crc's own part is row C17.
      - ``make top T=abort_retx_combined`` (recovery 698 cycles), assertion ``a_kill_stops_block`` in ``mh_tdec``, ``make unit T=tdec``
    * - C16
      - A build of four engines decoding K = 6,144 has 48 windows per segment, but the window index of the sequencer, the QPP seed store and the boundary memory was five bits wide, so window 32 aliased window 0 in those stores and the offset flags of the half-iteration never completed (assertion ``a_all_offsets_written`` at cycle 19,433). Below 16 engines the one-read-one-write view also refused the systematic copy and the extrinsic memory (768 to 3,072 words).
      - serious
      - The window index is eight bits, enough for the 192 windows of one engine. The view stacks register files as deep as the array needs behind a row multiplexer.
      - ``make unit T=tdec4`` (four engines, every block against the fixed-point model at four engines), ``syn/ram/check/run.sh`` (768, 3,072 and 576 words)
+   * - C17
+     - A job is killed before its decoded beats reach mh_crc, and its block arrives after the kill with no other job behind it. mh_crc compared the kill only with what it held in the kill cycle, so it took the late block as the start of a new job. A whole job that arrived after its kill was written out and reported, and a later block of a killed job held the slot busy until the next job's beats arrived, so on an idle block the killed job never completed. In a second case a kill in the middle of a job's input, whose remaining beats never came, left a drop mark on the slot, and the next job admitted into that slot was dropped whole when no beat of another slot reached mh_crc first.
+     - serious
+     - mh_ctl exports its killed state per slot (``o_killed``), set in the cycle of the kill and cleared when a new job is admitted into the slot. mh_crc drops every input beat, staged beat, queued burst and result of a slot whose bit is set, as well as of the slot that the kill names in that cycle, and the drop mark is gone. A kill that meets the next job's first beat in the last cycle of a job now clears only the killed job's state.
+     - assertions ``a_killed_beat_dropped``, ``a_killed_not_staged``, ``a_killed_job_closed``, ``a_killed_no_burst``, ``a_killed_no_result`` and ``a_killed_stays_free`` in ``mh_crc`` in every test that contains it, ``make top T=abort_retx_combined``, ``make unit T=crc`` (kills before the first beat, in the middle of a block, with the last beat and after it, with every beat of the killed job still sent and then idle input or the next job)
