@@ -136,6 +136,11 @@ class CaseBuilder:
         self.actions.append("%d %d %d W %s %x %x" % (after_cpl, after_sf, after_cycles, name,
                                                      index, value & 0xFFFFFFFF))
 
+    def action_expect(self, name, index, mask, value, after_cpl=0, after_sf=0, after_cycles=0):
+        """Read a register and fail unless its bits under mask equal value."""
+        self.actions.append("%d %d %d E %s %x %x %x" % (after_cpl, after_sf, after_cycles, name,
+                                                        index, mask, value))
+
     def action_pause(self, cycles, after_cpl=0, after_sf=0, after_cycles=0):
         self.actions.append("%d %d %d P %d" % (after_cpl, after_sf, after_cycles, cycles))
 
@@ -1503,6 +1508,11 @@ def parity_case(name, memory, seed, fault):
     b.check_status = True
     if fault:
         b.action_write("PARITY_INJECT", 0, PARITY_ARM | PARITY_MEMORIES[memory], after_cpl=1)
+
+        # the memory is idle at the arm, so the flag holds until the poisoned job writes it and
+        # is clear once that job and the carrier 1 job have completed
+        b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM, after_cpl=1)
+        b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=3)
         b.kill(poisoned, rx.PARITY_ERROR, in_flight=True)
         b.event(poisoned, "arm", PARITY_MEMORIES[memory])
         b.irq |= IRQ_PARITY

@@ -461,6 +461,9 @@ def case_files_follow_the_contract():
                     int(row[5], 16), int(row[6], 16)
                 elif row[3] == "B":
                     assert len(row) == 6 and int(row[4], 16) < int(row[5], 16), (name, row)
+                elif row[3] == "E":
+                    assert len(row) == 8 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
+                    assert int(row[7], 16) & ~int(row[6], 16) == 0, (name, row)
                 else:
                     assert row[3] == "P" and len(row) == 5 and row[4].isdigit(), (name, row)
             for row in rows("params.txt"):

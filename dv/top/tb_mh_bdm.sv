@@ -1162,6 +1162,8 @@ module tb_mh_bdm #(
     bit parsed;
     int index;
     logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] wanted;
     while (next_action < actions.size()) begin
       split(actions[next_action], tokens);
       parsed = tokens.size() >= 5;
@@ -1210,6 +1212,19 @@ module tb_mh_bdm #(
           reg_read("TIME", 0, time_now);
           note($sformatf("read: %s[%0d] = %h at TIME %0d after %0d markers, %0d completions",
                          tokens[4], index, value, time_now, markers[0], completed_total));
+        end
+      end else if (tokens[3] == "E" && tokens.size() == 8 && $sscanf(
+              {tokens[5], " ", tokens[6], " ", tokens[7]}, "%h %h %h", index, mask, wanted
+          ) == 3) begin
+        if (mh_reg_addr(tokens[4], index) < 0)
+          fail($sformatf(
+               "actions.txt: register %s[%0d] unknown to the register header", tokens[4], index));
+        else begin
+          reg_read(tokens[4], index, value);
+          if ((value & mask) != wanted)
+            fail($sformatf("%s[%0d] = %h, expected %h under mask %h", tokens[4], index, value,
+                           wanted, mask));
+          else note($sformatf("read: %s[%0d] = %h as expected", tokens[4], index, value));
         end
       end else if (tokens[3] == "U" && tokens.size() == 7 && $sscanf(
               {tokens[5], " ", tokens[6]}, "%h %h", index, value

@@ -40,6 +40,7 @@ module mh_rrec
 
     // parity
     input  logic              i_parity_inject,
+    output logic              o_parity_injected,
     output logic              o_parity_err_valid,
     output logic [SLOT_W-1:0] o_parity_err_slot,
 
@@ -399,6 +400,7 @@ module mh_rrec
   end
 
   assign inject_mask = WORD_W'(inject_arm_r) << (rmw_req_r[0].plane * ENTRY_W + STAGE_W);
+  assign o_parity_injected = inject_arm_r && rmw_valid_r[0];
 
   // parity events, at most one per job
   assign rmw_parity_job = ss_job_r[rmw_slot_r];

@@ -173,6 +173,7 @@ module mh_bdm
   stage_beat_t stg;
   logic rrec_init_done;
   logic rrec_parity_inject;
+  logic rrec_parity_injected;
   logic rrec_parity_err_valid;
   logic [SLOT_W-1:0] rrec_parity_err_slot;
   logic acq_valid;
@@ -278,7 +279,7 @@ module mh_bdm
   assign rrec_parity_inject = inject_pulse && (parity_mem == 2'd0);
   assign inject_input = inject_pulse && (parity_mem == 2'd1);
   assign inject_ext = inject_pulse && (parity_mem == 2'd2);
-  assign parity_done = rrec_parity_inject || injected_input || injected_ext
+  assign parity_done = rrec_parity_injected || injected_input || injected_ext
       || (inject_pulse && (parity_mem == 2'd3));
 
   mh_regs #(
@@ -592,6 +593,7 @@ module mh_bdm
       .o_seg_legal(seg_legal),
       .o_seg(seg),
       .i_parity_inject(rrec_parity_inject),
+      .o_parity_injected(rrec_parity_injected),
       .o_parity_err_valid(rrec_parity_err_valid),
       .o_parity_err_slot(rrec_parity_err_slot),
       .i_kill_valid(kill_valid),

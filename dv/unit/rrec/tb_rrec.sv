@@ -32,6 +32,7 @@ module tb_rrec;
   logic seg_legal;
   seg_t seg_rsp;
   logic parity_inject;
+  logic parity_injected;
   logic parity_err_valid;
   logic [SLOT_W-1:0] parity_err_slot;
   logic kill_valid;
@@ -68,6 +69,7 @@ module tb_rrec;
       .o_seg_legal       (seg_legal),
       .o_seg             (seg_rsp),
       .i_parity_inject   (parity_inject),
+      .o_parity_injected (parity_injected),
       .o_parity_err_valid(parity_err_valid),
       .o_parity_err_slot (parity_err_slot),
       .i_kill_valid      (kill_valid),
@@ -135,6 +137,19 @@ module tb_rrec;
     n_errors++;
     if (n_errors < 20) $display("error at cycle %0d: %s", cycle, msg);
   endtask
+
+  // every arm is used by exactly one later staging write, which the unit reports
+  int n_injected = 0;
+  bit inject_pending = 0;
+  always @(posedge i_clk) begin
+    if (i_rst_n && parity_injected) begin
+      n_injected++;
+      if (!inject_pending) error("injected write reported without a pending arm");
+    end
+    if (!i_rst_n) inject_pending <= 0;
+    else if (parity_inject) inject_pending <= 1;
+    else if (parity_injected) inject_pending <= 0;
+  end
 
   // parity errors are answered with a kill, as the controller would; an error found by the
   // drain of a job armed part way through (inject above 1) gets its kill LATE_KILL cycles later
@@ -550,6 +565,8 @@ module tb_rrec;
     n = 0;
     for (int j = 0; j < n_jobs; j++) if (job_inject[j] != 0) n++;
     if (n_parity != n) error($sformatf("%0d parity errors reported, expected %0d", n_parity, n));
+    if (n_injected != n) error($sformatf("%0d injected writes reported, expected %0d", n_injected, n));
+    if (inject_pending) error("an arm is still pending at the end");
     if (n_poison_ready_high == 0) error("no parity error found by the drain with the output ready");
     if (other_kill_job >= 0 && !other_kill_done)
       error("no kill went out in the cycle of a drain parity error");
