@@ -1112,12 +1112,15 @@ Concurrent requests
 
 * A table written while jobs are in flight: a job or code block that has
   already started may use old or new entries, and nothing else is affected.
-  The host writes the tables while no job is in a slot. A polynomial or
-  start value write takes 32 cycles to reach the CRC engines, and a CRC
-  computed or checked while it does has an undefined result. A polynomial
-  with ``D^0`` clear makes every single code block with fillers fail the
-  decoder's early-stop check, so such a block runs to the iteration cap and
-  its status follows the TB CRC of mh_crc.
+  The host writes the tables while no job is in a slot. Polynomial and start
+  values reach the CRC engines 32 cycles after the last write to
+  ``CRC_POLY_A``, ``CRC_POLY_B``, ``CRC_INIT_A`` or ``CRC_INIT_B``, counted
+  from the cycle in which the response of that write is first offered
+  (``BVALID`` asserted) as cycle 0. A CRC computed or checked from cycle 32 on
+  uses the written values, and one computed or checked in part before then
+  has an undefined result. A polynomial with ``D^0`` clear makes every single
+  code block with fillers fail the decoder's early-stop check, so such a block
+  runs to the iteration cap and its status follows the TB CRC of mh_crc.
 * A carrier's CP lengths and ``TOFF`` take effect at its next marker.
   ``NCO_FREQ`` takes effect at the next symbol read from the ring, so the
   symbol in progress keeps the old frequency. Clearing ``ENABLE`` stops the

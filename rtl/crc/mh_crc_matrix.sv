@@ -14,6 +14,8 @@ module mh_crc_matrix
 
   localparam int N_POLYS = 2;
   localparam int STEP_CNT_W = $clog2(CRC_STEP + 1);
+  localparam int SETTLE_CYCLES = CRC_STEP + 2;
+  localparam int QUIET_W = $clog2(SETTLE_CYCLES + 1);
 
   typedef enum logic [1:0] {
     S_START,
@@ -78,7 +80,11 @@ module mh_crc_matrix
     state_nxt = state_r;
     case (state_r)
       S_START: state_nxt = S_STEP;
-      S_STEP:  if (step_r == STEP_CNT_W'(CRC_STEP - 1)) state_nxt = S_DONE;
+      // a value written during the pass starts it again, so the last write sets the settle time
+      S_STEP: begin
+        if (changed) state_nxt = S_START;
+        else if (step_r == STEP_CNT_W'(CRC_STEP - 1)) state_nxt = S_DONE;
+      end
       S_DONE:  if (changed) state_nxt = S_START;
       default: state_nxt = S_START;
     endcase
@@ -130,6 +136,22 @@ module mh_crc_matrix
   assign o_valid  = valid_r;
 
 `ifndef SYNTHESIS
+  // cycles since the inputs last changed
+  logic [N_POLYS-1:0][CRC_W-1:0] sva_poly_r;
+  logic [N_POLYS-1:0][CRC_W-1:0] sva_init_r;
+  logic [QUIET_W-1:0] sva_quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_poly_r <= poly_in;
+    sva_init_r <= init_in;
+    if (!i_rst_n || (poly_in != sva_poly_r) || (init_in != sva_init_r)) sva_quiet_r <= '0;
+    else if (sva_quiet_r != QUIET_W'(SETTLE_CYCLES)) sva_quiet_r <= sva_quiet_r + 1'b1;
+  end
+
+  a_settle_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_quiet_r >= QUIET_W'(SETTLE_CYCLES - 1) |-> valid_r);
+
   a_step_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r < STEP_CNT_W'(CRC_STEP));
   a_valid_only_done :

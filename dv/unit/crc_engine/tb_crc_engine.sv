@@ -24,6 +24,7 @@ module tb_crc_engine;
   logic      [   CRC_W-1:0] crc;
   logic                     zero;
   int                       errors;
+  int                       n_bursts;
   int                       cycle;
 
   mh_crc_matrix u_matrix (
@@ -66,6 +67,60 @@ module tb_crc_engine;
       $finish;
     end
   end
+
+  // serial reference, first bit of the word first
+  function automatic logic [CRC_W-1:0] crc_serial(input logic [CRC_W-1:0] state,
+                                                  input logic [CRC_W-1:0] poly,
+                                                  input logic [CRC_STEP-1:0] word);
+    logic feedback;
+    for (int i = 0; i < CRC_STEP; i++) begin
+      feedback = state[CRC_W-1] ^ word[i];
+      state = state << 1;
+      if (feedback) state = state ^ poly;
+    end
+    return state;
+  endfunction
+
+  // A burst of writes with the given gaps between them. Every value must be in use
+  // POLY_LATENCY_MAX cycles after the last write, without a wait on the valid flag.
+  task automatic burst_case(input int gaps[$]);
+    logic [CRC_W-1:0] final_poly;
+    logic [CRC_W-1:0] final_init;
+    logic [CRC_W-1:0] expected;
+    logic [CRC_STEP-1:0] word;
+    bit use_b;
+    @(posedge i_clk);
+    for (int w = 0; w <= gaps.size(); w++) begin
+      if (w > 0) repeat (gaps[w-1]) @(posedge i_clk);
+      poly_a <= CRC_W'($urandom) | CRC_W'(1);
+      poly_b <= CRC_W'($urandom) | CRC_W'(1);
+      init_a <= CRC_W'($urandom);
+      init_b <= CRC_W'($urandom);
+    end
+    repeat (POLY_LATENCY_MAX) @(posedge i_clk);
+    use_b = 1'($urandom);
+    select <= use_b;
+    final_poly = use_b ? poly_b : poly_a;
+    final_init = use_b ? init_b : init_a;
+    expected = final_init;
+    clear <= 1'b1;
+    for (int n = 0; n < 12; n++) begin
+      word = CRC_STEP'($urandom);
+      expected = crc_serial(expected, final_poly, word);
+      valid <= 1'b1;
+      half  <= 1'b0;
+      data  <= word;
+      @(posedge i_clk);
+      clear <= 1'b0;
+    end
+    valid <= 1'b0;
+    @(posedge i_clk);
+    if (crc !== expected) begin
+      $display("ERROR: burst %p crc %06x expected %06x", gaps, crc, expected);
+      errors++;
+    end
+    n_bursts++;
+  endtask
 
   task automatic wait_matrices();
     int waited;
@@ -189,13 +244,23 @@ module tb_crc_engine;
       n_checked++;
     end
     $fclose(fd);
+
+    // write bursts
+    n_bursts = 0;
+    burst_case('{});
+    for (int gap = 1; gap <= 24; gap++) burst_case('{gap});
+    for (int gap = 1; gap <= 8; gap++) burst_case('{gap, gap, gap});
+    for (int n = 0; n < 20; n++)
+    burst_case('{$urandom_range(1, 20), $urandom_range(1, 20), $urandom_range(1, 20)});
+    $display("checked %0d write bursts", n_bursts);
     $display("checked %0d cases (%0d all-zero blocks, %0d with leading fillers), %0d errors",
              n_checked, n_zero_blocks, n_lead, errors);
     if (n_zero_blocks == 0 || n_lead == 0) begin
       $display("ERROR: no all-zero or leading-filler case");
       errors++;
     end
-    if (errors == 0 && n_checked == n_cases && n_cases > 0) $display("TEST PASSED");
+    if (errors == 0 && n_checked == n_cases && n_cases > 0 && n_bursts == 53)
+      $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
