@@ -992,6 +992,7 @@ module mh_ctl
   logic [N-1:0][TIME_W-1:0] sva_deadline_r;
   logic [N-1:0][3:0] sva_stage;
   logic [N-1:0][3:0][9:0] sva_stage_age_r;
+  logic [N-1:0][9:0] sva_kill_hold_r;
   logic sva_build_wait;
 
   always_comb begin
@@ -1011,6 +1012,7 @@ module mh_ctl
     if (admit_valid) sva_deadline_r[admit_slot] <= admit_deadline;
     if (!i_rst_n) begin
       sva_stage_age_r <= '0;
+      sva_kill_hold_r <= '0;
     end else begin
       for (int s = 0; s < N; s++) begin
         logic hand_wait;
@@ -1021,6 +1023,9 @@ module mh_ctl
         if (!sva_stage[s][1]) sva_stage_age_r[s][1] <= '0;
         else if (!hand_wait && (sva_stage_age_r[s][1] != '1))
           sva_stage_age_r[s][1] <= sva_stage_age_r[s][1] + 1'b1;
+        if (!sva_stage[s][1]) sva_kill_hold_r[s] <= '0;
+        else if (hand_wait && (sva_kill_hold_r[s] != '1))
+          sva_kill_hold_r[s] <= sva_kill_hold_r[s] + 1'b1;
         if (!sva_stage[s][2]) sva_stage_age_r[s][2] <= '0;
         else if (!sva_build_wait && (sva_stage_age_r[s][2] != '1))
           sva_stage_age_r[s][2] <= sva_stage_age_r[s][2] + 1'b1;
@@ -1034,8 +1039,16 @@ module mh_ctl
   for (genvar s = 0; s < N; s++) begin : g_stage_bounds
     a_sweep_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][0]) <= N + 1);
-    a_kill_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][1]) <= N + 4);
+    // past two slots a waiting kill can also be passed by jobs admitted into lower slots, at most
+    // one in 7 cycles of its wait with hand-over holds, so T <= N + 4 + ceil((T + H) / 7)
+    if (N <= 2) begin : g_kill_two
+      a_kill_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][1]) <= N + 4);
+    end else begin : g_kill_many
+      a_kill_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          6 * 32'(sva_stage_age_r[s][1]) <= 7 * (N + 4) + 32'(sva_kill_hold_r[s]) + 6);
+    end
     a_build_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_stage_age_r[s][2] <= 10'd7);
     a_release_bound :
