@@ -9,7 +9,8 @@ decoder and of the memory rule added D1 to D5. The cases C1 to C16 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros, the hold rule of the internal
 handshakes and the decoder below 16 engines) and from the closure of the
-functional findings. The last column
+functional findings. C17 to C19 come from a check of the RTL against the
+specification's register, concurrency and completion-bound sections. The last column
 names the test or run that covers each case, or says that none does yet.
 
 .. list-table::
@@ -237,3 +238,18 @@ names the test or run that covers each case, or says that none does yet.
      - serious
      - The window index is eight bits, enough for the 192 windows of one engine. The view stacks register files as deep as the array needs behind a row multiplexer.
      - ``make unit T=tdec4`` (four engines, every block against the fixed-point model at four engines), ``syn/ram/check/run.sh`` (768, 3,072 and 576 words)
+   * - C17
+     - ``PARITY_INJECT`` armed for the staging memory while it is idle shows bit 8 set for one cycle only, although no staging write has taken the flipped parity yet. The done signal of memory 0 was the arm pulse to mh_rrec, which still held the injection until its next staging write. Memories 1 and 2 already cleared on the injected write.
+     - minor
+     - mh_rrec reports the staging write that stores the flipped parity, and bit 8 clears on that report, as for the decoder memories.
+     - ``make top T=parity_staging`` (bit 8 read set just after the arm and clear after the poisoned job completes), ``make unit T=rrec`` (one reported write per arm)
+   * - C18
+     - Two writes to the CRC polynomial or start value registers whose register updates are 2 or 3 cycles apart: the second value reaches the CRC engines 34 or 33 cycles after its register update, above the 32 cycles of the specification. ``mh_crc_matrix`` finished its 16-step pass on the first value before it started the pass for the second.
+     - serious
+     - A change during the pass starts it again, so every value is in use 18 cycles after the last register update. The specification now counts the 32 cycles from the cycle in which the last write's ``BVALID`` is first asserted, which is the cycle of the register update. Assertion ``a_settle_bound`` checks the 18 cycles.
+     - ``make unit T=crc_engine`` (53 write bursts with gaps of 1 to 24 cycles, a CRC started 32 cycles after the last write without a wait on the valid flag, against a serial CRC; 6 of them failed before the fix)
+   * - C19
+     - Assertion ``a_kill_bound`` in ``mh_ctl`` held a kill request to N + 4 own cycles at every size, while the specification allows up to 80 at 64 slots (Completion bound, Order of service at 64 slots), so legal traffic in which later jobs are admitted into lower slots would fire it.
+     - minor
+     - Above two slots the assertion checks the specification's bound, with the hold-off cycles of the job's own hand-over counted as H. At two slots it keeps N + 4, which the kill-stage proof uses unchanged.
+     - ``make formal`` (kill stage, two slots). No test produces a wait of 69 to 80 cycles, so the wider bound is argued, not exercised.
