@@ -151,7 +151,10 @@ taken while other builds shared the cores, so their run times say little.
 | MMSE equalizer against NumPy | | max error 0.97 LSB | `make unit T=eq` |
 | Inverse DFT, all 34 legal M | | max error 2.02 LSB, SNR 71.2 dB, mean signed error within the rounding bias of every M | `make unit T=idft` |
 | Inverse DFT, idle output at a change of M, jobs back to back | at most 300 cycles | 0 cycles at every step, M = 1 to 100 and back among them | `make unit T=idft` |
+| Inverse DFT, longest input hold with its arrival count full after 120 symbols cut short by kills | at most 1,200 cycles (the arrival wait of the architecture) | 961 cycles | `make unit T=idft` |
 | Demapper against NumPy max-log | | within 1 LSB | `make unit T=demap` |
+| CRC polynomial or start value in use after its last register write | at most 32 cycles | 18 cycles, over 53 write bursts with gaps of 1 to 24 cycles | `make unit T=crc_engine` |
+| Killed slot free in mh_crc after the last of its kill, last beat and last write response, ten orders of kill and data | at most 200 cycles | at most 3 cycles, at most 1,141 cycles from the kill | `make unit T=crc` |
 | Decoder cycles per block, 16 engines, six iterations, no early stop, back to back | at most 6,134 at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (five other legal tables) | `make unit T=tdec` |
 | Decoder cycles per block, 4 engines, K = 6,144, six iterations, back to back | none (the 400 Mb/s rating is for 16 engines) | 19,431, equal to the fixed-point model at 4 engines in all 50 compared blocks | `make unit T=tdec4` |
 | RTL decoder BLER at 0.43 dB over 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37 blocks), equal to the fixed-point model in every block; float model 9.7 % (29 blocks) | `make bler-rtl` |
@@ -177,11 +180,6 @@ Release 1.0 is not claimed: the whole design is timed only before placement,
 only mh_bus and mh_crc have routed layouts, and seven mutant rows that survive
 are not proved equivalent.
 
-- mh_crc still holds a job's slot busy when a block of the job reaches it
-  after the job's kill, until the next job's beats arrive, so on an otherwise
-  idle block that job would not complete. The decoder no
-  longer lets such a block through (the fault found by `abort_retx_combined`,
-  design review row C15), and no other path to it is known.
 - The whole design is timed before placement only, from the fourteen unit
   netlists linked under the glue in OpenSTA, because a flat synthesis of
   `mh_bdm` does not finish. The netlist of mh_ctl used there predates the
@@ -235,8 +233,10 @@ are not proved equivalent.
   follow M without idle output at a step to a larger M, because the delay of a
   symbol would have to cover the largest symbol still to come behind it
   (`doc/architecture.rst`, inverse DFT). Symbols cut short by kills can fill
-  its arrival-time queue and hold its input for up to 1,200 cycles; no test
-  measures that.
+  its arrival count and hold its input. `make unit T=idft` measures 961
+  cycles after 120 symbols cut short, against the 1,200-cycle wait of an
+  arrival that the architecture gives; the specification states no bound of
+  its own for this hold.
 - The inverse DFT's twiddle unit gives the nearest value of the 2^-14 grid in
   57 % of phases (largest error 1.01 LSB, mean +0.24 LSB) because of its
   quarter-wave table at 2^-15 and the double rounding; the unit test bounds it.
@@ -258,9 +258,6 @@ are not proved equivalent.
   the coincidence, because each `PARITY_INJECT` arm poisons the next staging
   write and neither those writes nor the drain show at the ports. Only the
   decoder unit test runs with `+ram_check_init`.
-- The withdrawal of a job offer to mh_chest and mh_rrec on its kill (the fix
-  found by seed 48) is covered by `random_48` and an assertion; the mh_ctl
-  unit test has no case that withdraws such an offer.
 - `.ci/run` took 32 minutes at its last full run on eight cores shared with
   other jobs, so `make test` alone takes longer than the ten minutes aimed at,
   and on two cores the whole run would take well over an hour.
