@@ -7,6 +7,7 @@ run:    python3 scripts/mutants.py run [-j N] [--single] [id ...]
 prune:  python3 scripts/mutants.py prune
 eqy:    python3 scripts/mutants.py eqy <id> <module>
 induct: python3 scripts/mutants.py induct <id> <module> [--seq N] [--deep] [--no-struct] [--param P=V]
+sby:    python3 scripts/mutants.py sby <id> <module> [--seq N] [--engine E] [--differs R] [--ignore O]
 prove:  python3 scripts/mutants.py prove [id ...]   (every proof of dv/mutants_equivalent.txt)
 
 The run builds one copy of the design in which every row sits behind its own run-time
@@ -19,6 +20,7 @@ build, gets a copy of its own with only its fault applied, as with --single.
 import argparse
 import concurrent.futures
 import csv
+import json
 import os
 import pathlib
 import re
@@ -1255,7 +1257,107 @@ def induct(args):
     return 0 if proved else 1
 
 
-PROVERS = {"eqy": eqy, "induct": induct}
+def design_facts(top, files, work):
+    """Ports (name -> (direction, width)) and register names of a module, from yosys: a register
+    is a named net driven only by flip-flops or memories, aliases of one register counted once."""
+    script = work / "facts.ys"
+    script.write_text(f"read_slang {' '.join(files)} --top {top} -D SYNTHESIS\n"
+                      f"hierarchy -top {top}\nproc\nflatten\nopt_clean\nwrite_json {work / 'facts.json'}\n")
+    subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True, capture_output=True)
+    module = json.loads((work / "facts.json").read_text())["modules"][top]
+    ports = {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
+    stored = set()
+    memories = set()
+    for cell in module["cells"].values():
+        if "dff" in cell["type"]:
+            stored.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
+        if cell["type"].startswith("$mem"):
+            memories.add(cell["parameters"]["MEMID"].lstrip("\\"))
+    registers = {}
+    for name, net in sorted(module["netnames"].items(), key=lambda item: (not item[0].endswith("_r"), item[0])):
+        bits = tuple(net["bits"])
+        if net.get("hide_name") or not bits or not all(bit in stored for bit in bits):
+            continue
+        if "$" in name or any(set(bits) & set(other) for other in registers.values()):
+            continue
+        registers[name] = bits
+    return ports, sorted(registers) + sorted(memories)
+
+
+def hierarchical(instance, name):
+    """A flattened net name as a hierarchical reference from the miter."""
+    return instance + "." + ".".join(re.sub(r"^\\", "", part) for part in name.split("."))
+
+
+def sby(args):
+    """Prove a surviving row equivalent with a SymbiYosys miter of the module and its faulty copy
+    (the module renamed <module>_mutant). Both copies start from one common arbitrary state,
+    every register other than those of args.differs is asserted equal in every cycle, every
+    output other than those of args.ignore is compared, and dv/mutants_proofs/<id>_miter.svh,
+    when there is one, adds the row's own assumptions and invariants over gold and gate."""
+    copy = faulty_copy(args.id, "sby")
+    if copy is None:
+        return 1
+    row, work, gate_file = copy
+    text = gate_file.read_text()
+    renamed = re.sub(rf"^module\s+{args.top}\b", f"module {args.top}_mutant", text, count=1, flags=re.MULTILINE)
+    if renamed == text:
+        print(f"{row['id']}: {row['file']} does not hold module {args.top}")
+        return 1
+    gate_file.write_text(renamed)
+    gold = [str(ROOT / name) for name in file_list("rtl/mh.f")]
+    ports, registers = design_facts(args.top, gold, work)
+    differs = set(args.differs)
+    lines = [f"module mh_mutant_miter ("]
+    inputs = [name for name, (direction, _) in ports.items() if direction == "input"]
+    outputs = [name for name, (direction, _) in ports.items() if direction == "output"]
+    lines.append(",\n".join(f"    input logic [{ports[name][1] - 1}:0] {name}" for name in inputs))
+    lines.append(");")
+    for name in outputs:
+        lines.append(f"  logic [{ports[name][1] - 1}:0] gold_{name};")
+        lines.append(f"  logic [{ports[name][1] - 1}:0] gate_{name};")
+    for instance, module in (("gold", args.top), ("gate", f"{args.top}_mutant")):
+        connections = [f"      .{name}({name})" for name in inputs]
+        connections += [f"      .{name}({instance}_{name})" for name in outputs]
+        lines.append(f"  {module} {instance} (\n" + ",\n".join(connections) + "\n  );")
+    lines.append("  logic started = 1'b0;")
+    lines.append("  always_ff @(posedge i_clk) started <= 1'b1;")
+    lines.append("  always_comb begin")
+    lines.append("    if (!started) begin")
+    lines += [f"      assume ({hierarchical('gold', name)} == {hierarchical('gate', name)});" for name in registers]
+    lines.append("    end")
+    lines += [f"    assert ({hierarchical('gold', name)} == {hierarchical('gate', name)});"
+              for name in registers if name.split(".")[-1] not in differs]
+    lines += [f"    assert (gold_{name} == gate_{name});" for name in outputs if name not in args.ignore]
+    lines.append("  end")
+    extra = ROOT / "dv" / "mutants_proofs" / f"{row['id']}_miter.svh"
+    if extra.exists():
+        lines.append(f'  `include "{extra}"')
+    lines.append("endmodule")
+    miter = work / "miter.sv"
+    miter.write_text("\n".join(lines) + "\n")
+    sources = [name for name in gold] + [str(gate_file), str(miter)]
+    params = " ".join(f"-G {value}" for value in args.param)
+    (work / "mutant.sby").write_text(
+        "[options]\nmode prove\n"
+        f"depth {args.seq}\n\n"
+        f"[engines]\n{args.engine}\n\n"
+        "[script]\n"
+        f"read_slang {' '.join(sources)} --top mh_mutant_miter {params} -D SYNTHESIS\n"
+        "prep -top mh_mutant_miter\n")
+    begin = time.time()
+    result = subprocess.run(["sby", "-f", "mutant.sby"], cwd=work, capture_output=True, text=True)
+    status = (work / "mutant" / "status").read_text().split()[0] if (work / "mutant" / "status").exists() else "ERROR"
+    proved = result.returncode == 0 and status == "PASS"
+    print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved (' + status + ')'} on {args.top} "
+          f"by k-induction of depth {args.seq} ({time.time() - begin:.0f} s)")
+    if not proved:
+        print("\n".join(line for line in result.stdout.splitlines() if "summary" in line or "failed" in line
+                        or "ERROR" in line)[-3000:])
+    return 0 if proved else 1
+
+
+PROVERS = {"eqy": eqy, "induct": induct, "sby": sby}
 
 
 def prove(args):
@@ -1270,7 +1372,7 @@ def prove(args):
             continue
         name, _, options = how.partition(":")
         sub = argparse.Namespace(id=row_id, top=top, seq=4, param=[], deep=False, no_struct=False,
-                                 blacklist=[])
+                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla")
         for option in filter(None, options.split(",")):
             key, _, value = option.partition("=")
             if key == "no-struct":
@@ -1281,6 +1383,12 @@ def prove(args):
                 sub.seq = int(value)
             elif key == "blacklist":
                 sub.blacklist += value.split("+")
+            elif key == "differs":
+                sub.differs += value.split("+")
+            elif key == "ignore":
+                sub.ignore += value.split("+")
+            elif key == "engine":
+                sub.engine = value.replace("+", " ")
             else:
                 sub.param.append(option)
         if name not in PROVERS:
@@ -1329,6 +1437,14 @@ def main():
     i.add_argument("--blacklist", action="append", default=[], help="internal signal left unpaired")
     i.add_argument("--no-struct", action="store_true",
                    help="no structural merging, which pairs cells whose inputs differ by the fault")
+    m = sub.add_parser("sby")
+    m.add_argument("id")
+    m.add_argument("top")
+    m.add_argument("--seq", type=int, default=4, help="k-induction depth")
+    m.add_argument("--engine", default="smtbmc bitwuzla")
+    m.add_argument("--differs", action="append", default=[], help="register left out of the state equality")
+    m.add_argument("--ignore", action="append", default=[], help="output left out of the comparison")
+    m.add_argument("--param", action="append", default=[], help="NAME=VALUE for the top module")
     v = sub.add_parser("prove")
     v.add_argument("ids", nargs="*")
     args = parser.parse_args()
@@ -1338,6 +1454,8 @@ def main():
         return induct(args)
     if args.command == "eqy":
         return eqy(args)
+    if args.command == "sby":
+        return sby(args)
     if args.command == "draw":
         draw(args)
         return 0
