@@ -1257,22 +1257,67 @@ def induct(args):
     return 0 if proved else 1
 
 
-def design_facts(top, files, work):
-    """Ports (name -> (direction, width)) and register names of a module, from yosys: a register
-    is a named net driven only by flip-flops or memories, aliases of one register counted once."""
+def covers(src, source, line):
+    """True when a yosys src attribute names a range of the file that holds the line."""
+    for part in src.split("|"):
+        match = re.match(r"(.*):(\d+)\.\d+-(\d+)\.\d+$", part)
+        if match and match.group(1).endswith(source) and int(match.group(2)) <= line <= int(match.group(3)):
+            return True
+    return False
+
+
+def design_facts(top, files, work, source, line):
+    """Ports (name -> (direction, width)), register names and the registers in the forward cone
+    of one source line of a module, from yosys: a register is a named net driven only by
+    flip-flops or memories, aliases of one register counted once. The cone starts at every cell
+    whose source range holds the line, the enclosing always blocks included."""
     script = work / "facts.ys"
     script.write_text(f"read_slang {' '.join(files)} --top {top} -D SYNTHESIS\n"
                       f"hierarchy -top {top}\nproc\nflatten\nopt_clean\nwrite_json {work / 'facts.json'}\n")
     subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True, capture_output=True)
     module = json.loads((work / "facts.json").read_text())["modules"][top]
     ports = {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
+
+    # forward cone over the flattened netlist, through flip-flops and memories
+    readers = {}
+    for name, cell in module["cells"].items():
+        for port, bits in cell["connections"].items():
+            if cell.get("port_directions", {}).get(port, "input") == "input":
+                for bit in bits:
+                    readers.setdefault(bit, set()).add(name)
+    memory_of = {}
+    for name, cell in module["cells"].items():
+        if cell["type"].startswith("$mem"):
+            memory_of.setdefault(cell["parameters"]["MEMID"], []).append(name)
+    seeds = [name for name, cell in module["cells"].items() if covers(cell["attributes"].get("src", ""), source, line)]
+    if not seeds:
+        raise SystemExit(f"no logic of {source}:{line} in {top}")
+    reached_cells = set()
+    reached_bits = set()
+    pending = list(seeds)
+    while pending:
+        name = pending.pop()
+        if name in reached_cells:
+            continue
+        reached_cells.add(name)
+        cell = module["cells"][name]
+        if cell["type"].startswith("$mem"):
+            pending += memory_of[cell["parameters"]["MEMID"]]
+        for port, bits in cell["connections"].items():
+            if cell.get("port_directions", {}).get(port) == "output":
+                for bit in bits:
+                    if isinstance(bit, int) and bit not in reached_bits:
+                        reached_bits.add(bit)
+                        pending += readers.get(bit, ())
+
     stored = set()
-    memories = set()
-    for cell in module["cells"].values():
+    memories = {}
+    for name, cell in module["cells"].items():
         if "dff" in cell["type"]:
             stored.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
-        if cell["type"].startswith("$mem"):
-            memories.add(cell["parameters"]["MEMID"].lstrip("\\"))
+        memory = cell["parameters"].get("MEMID", "").lstrip("\\")
+        if cell["type"].startswith("$mem") and memory and "$" not in memory:
+            memories[memory] = memories.get(memory, False) or name in reached_cells
     registers = {}
     for name, net in sorted(module["netnames"].items(), key=lambda item: (not item[0].endswith("_r"), item[0])):
         bits = tuple(net["bits"])
@@ -1281,7 +1326,10 @@ def design_facts(top, files, work):
         if "$" in name or any(set(bits) & set(other) for other in registers.values()):
             continue
         registers[name] = bits
-    return ports, sorted(registers) + sorted(memories)
+    names = sorted(registers) + sorted(memories)
+    cone = [name for name in registers if set(registers[name]) & reached_bits]
+    cone += [name for name, reached in memories.items() if reached]
+    return ports, names, cone
 
 
 def hierarchical(instance, name):
@@ -1306,7 +1354,8 @@ def sby(args):
         return 1
     gate_file.write_text(renamed)
     gold = [str(ROOT / name) for name in file_list("rtl/mh.f")]
-    ports, registers = design_facts(args.top, gold, work)
+    number = locate((ROOT / row["file"]).read_text().splitlines(), row) + 1
+    ports, registers, cone = design_facts(args.top, gold, work, pathlib.Path(row["file"]).name, number)
     differs = set(args.differs)
     lines = [f"module mh_mutant_miter ("]
     inputs = [name for name, (direction, _) in ports.items() if direction == "input"]
@@ -1322,12 +1371,16 @@ def sby(args):
         lines.append(f"  {module} {instance} (\n" + ",\n".join(connections) + "\n  );")
     lines.append("  logic started = 1'b0;")
     lines.append("  always_ff @(posedge i_clk) started <= 1'b1;")
+    # the state outside the fault's forward cone is the same logic with the same inputs, so it is
+    # equal in every cycle; the state inside it starts equal and is proved equal
+    outside = [name for name in registers if name not in cone and not name.endswith("mem_r")]
     lines.append("  always_comb begin")
+    lines += [f"    assume ({hierarchical('gold', name)} == {hierarchical('gate', name)});" for name in outside]
     lines.append("    if (!started) begin")
-    lines += [f"      assume ({hierarchical('gold', name)} == {hierarchical('gate', name)});" for name in registers]
+    lines += [f"      assume ({hierarchical('gold', name)} == {hierarchical('gate', name)});" for name in cone]
     lines.append("    end")
     lines += [f"    assert ({hierarchical('gold', name)} == {hierarchical('gate', name)});"
-              for name in registers if name.split(".")[-1] not in differs]
+              for name in cone if name.split(".")[-1] not in differs]
     lines += [f"    assert (gold_{name} == gate_{name});" for name in outputs if name not in args.ignore]
     lines.append("  end")
     extra = ROOT / "dv" / "mutants_proofs" / f"{row['id']}_miter.svh"
@@ -1344,7 +1397,9 @@ def sby(args):
         f"[engines]\n{args.engine}\n\n"
         "[script]\n"
         f"read_slang {' '.join(sources)} --top mh_mutant_miter {params} -D SYNTHESIS\n"
-        "prep -top mh_mutant_miter\n")
+        "prep -top mh_mutant_miter\n"
+        # a constant table is logic, never a memory whose contents induction leaves free
+        "memory_map -rom-only\nopt_clean\n")
     begin = time.time()
     result = subprocess.run(["sby", "-f", "mutant.sby"], cwd=work, capture_output=True, text=True)
     status = (work / "mutant" / "status").read_text().split()[0] if (work / "mutant" / "status").exists() else "ERROR"
