@@ -1366,11 +1366,19 @@ def sby(args):
         lines.append(f"  logic [{ports[name][1] - 1}:0] gold_{name};")
         lines.append(f"  logic [{ports[name][1] - 1}:0] gate_{name};")
     for instance, module in (("gold", args.top), ("gate", f"{args.top}_mutant")):
-        connections = [f"      .{name}({name})" for name in inputs]
+        # the cast lets an enumerated port take a plain vector
+        connections = [f"      .{name}({{>>{{{name}}}}})" for name in inputs]
         connections += [f"      .{name}({instance}_{name})" for name in outputs]
         lines.append(f"  {module} {instance} (\n" + ",\n".join(connections) + "\n  );")
     lines.append("  logic started = 1'b0;")
     lines.append("  always_ff @(posedge i_clk) started <= 1'b1;")
+    # with reset, the copies are compared from the cycle after the first reset on
+    lines.append("  logic reset_seen = 1'b0;")
+    lines.append("  always_ff @(posedge i_clk) if (!i_rst_n) reset_seen <= 1'b1;")
+    if args.reset:
+        lines.append("  always_comb if (!started) assume (!i_rst_n);")
+        lines.append("  always_comb assert (!started || reset_seen);")
+    check = "if (reset_seen) " if args.reset else ""
     # the state outside the fault's forward cone is the same logic with the same inputs, so it is
     # equal in every cycle; the state inside it starts equal and is proved equal
     outside = [name for name in registers if name not in cone and not name.endswith("mem_r")]
@@ -1379,6 +1387,8 @@ def sby(args):
     lines.append("    if (!started) begin")
     lines += [f"      assume ({hierarchical('gold', name)} == {hierarchical('gate', name)});" for name in cone]
     lines.append("    end")
+    lines.append("  end")
+    lines.append(f"  always_comb {check}begin")
     lines += [f"    assert ({hierarchical('gold', name)} == {hierarchical('gate', name)});"
               for name in cone if name.split(".")[-1] not in differs]
     lines += [f"    assert (gold_{name} == gate_{name});" for name in outputs if name not in args.ignore]
@@ -1427,7 +1437,7 @@ def prove(args):
             continue
         name, _, options = how.partition(":")
         sub = argparse.Namespace(id=row_id, top=top, seq=4, param=[], deep=False, no_struct=False,
-                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla")
+                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla", reset=False)
         for option in filter(None, options.split(",")):
             key, _, value = option.partition("=")
             if key == "no-struct":
@@ -1438,6 +1448,8 @@ def prove(args):
                 sub.seq = int(value)
             elif key == "blacklist":
                 sub.blacklist += value.split("+")
+            elif key == "reset":
+                sub.reset = True
             elif key == "differs":
                 sub.differs += value.split("+")
             elif key == "ignore":
@@ -1500,6 +1512,7 @@ def main():
     m.add_argument("--differs", action="append", default=[], help="register left out of the state equality")
     m.add_argument("--ignore", action="append", default=[], help="output left out of the comparison")
     m.add_argument("--param", action="append", default=[], help="NAME=VALUE for the top module")
+    m.add_argument("--reset", action="store_true", help="compare from the cycle after the first reset")
     v = sub.add_parser("prove")
     v.add_argument("ids", nargs="*")
     args = parser.parse_args()

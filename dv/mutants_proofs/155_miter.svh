@@ -1,8 +1,3 @@
-  // from the first reset on, as the stage's valid bits mean nothing before it
-  logic reset_seen = 1'b0;
-  always_ff @(posedge i_clk) if (!i_rst_n) reset_seen <= 1'b1;
-  always_comb if (!started) assume (!i_rst_n);
-
   // the pipeline carries stale data while invalid, so written data alone is compared
   always_comb if (reset_seen) begin
     assert (!gold_o_wr_valid || gold_o_wr == gate_o_wr);
