@@ -1257,58 +1257,102 @@ def induct(args):
     return 0 if proved else 1
 
 
-def covers(src, source, line):
-    """True when a yosys src attribute names a range of the file that holds the line."""
-    for part in src.split("|"):
-        match = re.match(r"(.*):(\d+)\.\d+-(\d+)\.\d+$", part)
-        if match and match.group(1).endswith(source) and int(match.group(2)) <= line <= int(match.group(3)):
-            return True
-    return False
-
-
-def design_facts(top, files, work, source, line):
-    """Ports (name -> (direction, width)), register names and the registers in the forward cone
-    of one source line of a module, from yosys: a register is a named net driven only by
-    flip-flops or memories, aliases of one register counted once. The cone starts at every cell
-    whose source range holds the line, the enclosing always blocks included."""
-    script = work / "facts.ys"
+def netlist(top, files, work, name):
+    """The flattened module as yosys writes it in JSON."""
+    script = work / f"{name}.ys"
     script.write_text(f"read_slang {' '.join(files)} --top {top} -D SYNTHESIS\n"
-                      f"hierarchy -top {top}\nproc\nflatten\nopt_clean\nwrite_json {work / 'facts.json'}\n")
+                      f"hierarchy -top {top}\nproc\nflatten\nopt_clean\nwrite_json {work / name}.json\n")
     subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True, capture_output=True)
-    module = json.loads((work / "facts.json").read_text())["modules"][top]
+    return json.loads((work / f"{name}.json").read_text())["modules"][top]
+
+
+def signatures(module):
+    """Each cell's type, source, parameters and constant inputs, with its other inputs blanked."""
+    result = {}
+    for name, cell in module["cells"].items():
+        inputs = tuple(sorted((port, tuple(bit if isinstance(bit, str) else "?" for bit in bits))
+                              for port, bits in cell["connections"].items()
+                              if cell.get("port_directions", {}).get(port, "input") == "input"))
+        source = re.sub(r"[^|:]*/", "", cell["attributes"].get("src", ""))
+        result[name] = (cell["type"], source,
+                        tuple(sorted(cell["parameters"].items())), inputs)
+    return result
+
+
+def design_facts(top, files, work, source, line, faulty_files):
+    """Ports (name -> (direction, width)), register names and the registers in the forward cone
+    of a fault, from yosys: a register is a named net driven only by flip-flops or memories,
+    aliases of one register counted once. The cone starts at every cell of the design whose type,
+    source, parameters or constant inputs have no equal in the faulty copy, and at every cell
+    elaborated from the faulty line alone."""
+    module = netlist(top, files, work, "gold")
+    faulty = netlist(top, faulty_files, work, "gate")
+    gate_cells = {}
+    for signature in signatures(faulty).values():
+        gate_cells[signature] = gate_cells.get(signature, 0) + 1
+    changed = []
+    for name, signature in sorted(signatures(module).items()):
+        if gate_cells.get(signature, 0) > 0:
+            gate_cells[signature] -= 1
+        else:
+            changed.append(name)
     ports = {name: (port["direction"], len(port["bits"])) for name, port in module["ports"].items()}
 
-    # forward cone over the flattened netlist, through flip-flops and memories
+    # Forward cone over the flattened netlist, bit by bit through flip-flops, multiplexers and
+    # memories (a field of a struct register stays out when only another field changes), and
+    # through every output of any other cell.
     readers = {}
     for name, cell in module["cells"].items():
         for port, bits in cell["connections"].items():
             if cell.get("port_directions", {}).get(port, "input") == "input":
-                for bit in bits:
-                    readers.setdefault(bit, set()).add(name)
-    memory_of = {}
+                for index, bit in enumerate(bits):
+                    readers.setdefault(bit, []).append((name, port, index))
+    read_ports = {}
     for name, cell in module["cells"].items():
-        if cell["type"].startswith("$mem"):
-            memory_of.setdefault(cell["parameters"]["MEMID"], []).append(name)
-    seeds = [name for name, cell in module["cells"].items() if covers(cell["attributes"].get("src", ""), source, line)]
+        if cell["type"].startswith("$memrd"):
+            read_ports.setdefault(cell["parameters"]["MEMID"], []).append(name)
+    seeds = changed + [name for name, cell in module["cells"].items()
+                       if re.search(rf"{re.escape(source)}:{line}\.\d+-{line}\.", cell["attributes"].get("src", ""))]
     if not seeds:
         raise SystemExit(f"no logic of {source}:{line} in {top}")
-    reached_cells = set()
+
+    def outputs_of(cell, port, index):
+        """Output bits of a cell that one of its input bits reaches (index None: every one)."""
+        kind = cell["type"]
+        result = []
+        if kind.startswith("$memwr"):
+            word = cell["parameters"]["WIDTH"] if isinstance(cell["parameters"]["WIDTH"], int) \
+                else int(cell["parameters"]["WIDTH"], 2)
+            column = index % word if port in ("DATA", "EN") and index is not None else None
+            for reader in read_ports.get(cell["parameters"]["MEMID"], ()):
+                data = module["cells"][reader]["connections"]["DATA"]
+                result += [bit for position, bit in enumerate(data)
+                           if column is None or position % word == column]
+            return result
+        for out_port, bits in cell["connections"].items():
+            if cell.get("port_directions", {}).get(out_port) != "output":
+                continue
+            if index is not None and (("dff" in kind and port == "D") or
+                                      (kind in ("$mux", "$memrd", "$memrd_v2") and port in ("A", "B"))):
+                result += bits[index:index + 1]
+            else:
+                result += bits
+        return result
+
     reached_bits = set()
-    pending = list(seeds)
+    pending = []
+    for name in seeds:
+        pending += outputs_of(module["cells"][name], None, None)
     while pending:
-        name = pending.pop()
-        if name in reached_cells:
+        bit = pending.pop()
+        if not isinstance(bit, int) or bit in reached_bits:
             continue
-        reached_cells.add(name)
-        cell = module["cells"][name]
-        if cell["type"].startswith("$mem"):
-            pending += memory_of[cell["parameters"]["MEMID"]]
-        for port, bits in cell["connections"].items():
-            if cell.get("port_directions", {}).get(port) == "output":
-                for bit in bits:
-                    if isinstance(bit, int) and bit not in reached_bits:
-                        reached_bits.add(bit)
-                        pending += readers.get(bit, ())
+        reached_bits.add(bit)
+        for name, port, index in readers.get(bit, ()):
+            pending += outputs_of(module["cells"][name], port, index)
+    reached_memories = {cell["parameters"]["MEMID"] for cell in module["cells"].values()
+                        if cell["type"].startswith("$memwr") and any(
+                            bit in reached_bits for bits in cell["connections"].values() for bit in bits)}
 
     stored = set()
     memories = {}
@@ -1317,7 +1361,7 @@ def design_facts(top, files, work, source, line):
             stored.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
         memory = cell["parameters"].get("MEMID", "").lstrip("\\")
         if cell["type"].startswith("$mem") and memory and "$" not in memory:
-            memories[memory] = memories.get(memory, False) or name in reached_cells
+            memories[memory] = memories.get(memory, False) or cell["parameters"]["MEMID"] in reached_memories
     registers = {}
     for name, net in sorted(module["netnames"].items(), key=lambda item: (not item[0].endswith("_r"), item[0])):
         bits = tuple(net["bits"])
@@ -1342,7 +1386,9 @@ def sby(args):
     (the module renamed <module>_mutant). Both copies start from one common arbitrary state,
     every register other than those of args.differs is asserted equal in every cycle, every
     output other than those of args.ignore is compared, and dv/mutants_proofs/<id>_miter.svh,
-    when there is one, adds the row's own assumptions and invariants over gold and gate."""
+    when there is one, adds the row's own assumptions and invariants over gold and gate. The
+    FACT lines of dv/mutants_proofs/<id>_lemma.svh, when there is one, are first proved on the
+    design alone and then assumed in the miter."""
     copy = faulty_copy(args.id, "sby")
     if copy is None:
         return 1
@@ -1355,17 +1401,66 @@ def sby(args):
     gate_file.write_text(renamed)
     gold = [str(ROOT / name) for name in file_list("rtl/mh.f")]
     number = locate((ROOT / row["file"]).read_text().splitlines(), row) + 1
-    ports, registers, cone = design_facts(args.top, gold, work, pathlib.Path(row["file"]).name, number)
+    # the faulty copy under its own name, for the cells that the fault changes
+    plain = work / "faulty" / gate_file.name
+    plain.parent.mkdir(exist_ok=True)
+    plain.write_text(text)
+    faulty = [str(plain) if name.endswith("/" + row["file"]) else name for name in gold]
+    ports, registers, cone = design_facts(args.top, gold, work, pathlib.Path(row["file"]).name, number, faulty)
+    proofs = ROOT / "dv" / "mutants_proofs"
+    lemma = proofs / f"{row['id']}_lemma.svh"
+    extra = proofs / f"{row['id']}_miter.svh"
+    passes = (["lemma"] if lemma.exists() else []) + ["miter"]
+    for kind in passes:
+        lines = miter_lines(args, ports, registers, cone, kind)
+        if lemma.exists():
+            # facts of the design alone: proved on the design in the lemma pass, assumed in the miter
+            lines.append(f"`define FACT(x) {'assert' if kind == 'lemma' else 'assume'} (x)")
+            lines.append(f'  `include "{lemma}"')
+        if kind == "miter" and extra.exists():
+            lines.append(f'  `include "{extra}"')
+        lines.append("endmodule")
+        miter = work / f"{kind}.sv"
+        miter.write_text("\n".join(lines) + "\n")
+        sources = gold + ([str(gate_file)] if kind == "miter" else []) + [str(miter)]
+        params = " ".join(f"-G {value}" for value in args.param)
+        (work / f"{kind}.sby").write_text(
+            "[options]\nmode prove\n"
+            f"depth {args.seq}\n\n"
+            f"[engines]\n{args.engine}\n\n"
+            "[script]\n"
+            f"read_slang {' '.join(sources)} --top mh_mutant_miter {params} -D SYNTHESIS\n"
+            "prep -top mh_mutant_miter\n"
+            # a constant table is logic, never a memory whose contents induction leaves free
+            "memory_map -rom-only\nopt_clean\n")
+        begin = time.time()
+        result = subprocess.run(["sby", "-f", f"{kind}.sby"], cwd=work, capture_output=True, text=True)
+        status_file = work / kind / "status"
+        status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+        proved = result.returncode == 0 and status == "PASS"
+        what = "facts of the design" if kind == "lemma" else "equivalent"
+        print(f"{row['id']}: {what + ' proved' if proved else 'NOT proved (' + status + ')'} on {args.top} "
+              f"by k-induction of depth {args.seq} ({time.time() - begin:.0f} s)")
+        if not proved:
+            print("\n".join(line for line in result.stdout.splitlines() if "summary" in line or "failed" in line
+                            or "ERROR" in line)[-3000:])
+            return 1
+    return 0
+
+
+def miter_lines(args, ports, registers, cone, kind):
+    """The miter module up to its row-specific part; the lemma pass holds the design alone."""
     differs = set(args.differs)
+    copies = (("gold", args.top), ("gate", f"{args.top}_mutant")) if kind == "miter" else (("gold", args.top),)
     lines = [f"module mh_mutant_miter ("]
     inputs = [name for name, (direction, _) in ports.items() if direction == "input"]
     outputs = [name for name, (direction, _) in ports.items() if direction == "output"]
     lines.append(",\n".join(f"    input logic [{ports[name][1] - 1}:0] {name}" for name in inputs))
     lines.append(");")
     for name in outputs:
-        lines.append(f"  logic [{ports[name][1] - 1}:0] gold_{name};")
-        lines.append(f"  logic [{ports[name][1] - 1}:0] gate_{name};")
-    for instance, module in (("gold", args.top), ("gate", f"{args.top}_mutant")):
+        for instance, _ in copies:
+            lines.append(f"  logic [{ports[name][1] - 1}:0] {instance}_{name};")
+    for instance, module in copies:
         # the cast lets an enumerated port take a plain vector
         connections = [f"      .{name}({{>>{{{name}}}}})" for name in inputs]
         connections += [f"      .{name}({instance}_{name})" for name in outputs]
@@ -1378,6 +1473,8 @@ def sby(args):
     if args.reset:
         lines.append("  always_comb if (!started) assume (!i_rst_n);")
         lines.append("  always_comb assert (!started || reset_seen);")
+    if kind == "lemma":
+        return lines
     check = "if (reset_seen) " if args.reset else ""
     # the state outside the fault's forward cone is the same logic with the same inputs, so it is
     # equal in every cycle; the state inside it starts equal and is proved equal
@@ -1393,33 +1490,7 @@ def sby(args):
               for name in cone if name.split(".")[-1] not in differs]
     lines += [f"    assert (gold_{name} == gate_{name});" for name in outputs if name not in args.ignore]
     lines.append("  end")
-    extra = ROOT / "dv" / "mutants_proofs" / f"{row['id']}_miter.svh"
-    if extra.exists():
-        lines.append(f'  `include "{extra}"')
-    lines.append("endmodule")
-    miter = work / "miter.sv"
-    miter.write_text("\n".join(lines) + "\n")
-    sources = [name for name in gold] + [str(gate_file), str(miter)]
-    params = " ".join(f"-G {value}" for value in args.param)
-    (work / "mutant.sby").write_text(
-        "[options]\nmode prove\n"
-        f"depth {args.seq}\n\n"
-        f"[engines]\n{args.engine}\n\n"
-        "[script]\n"
-        f"read_slang {' '.join(sources)} --top mh_mutant_miter {params} -D SYNTHESIS\n"
-        "prep -top mh_mutant_miter\n"
-        # a constant table is logic, never a memory whose contents induction leaves free
-        "memory_map -rom-only\nopt_clean\n")
-    begin = time.time()
-    result = subprocess.run(["sby", "-f", "mutant.sby"], cwd=work, capture_output=True, text=True)
-    status = (work / "mutant" / "status").read_text().split()[0] if (work / "mutant" / "status").exists() else "ERROR"
-    proved = result.returncode == 0 and status == "PASS"
-    print(f"{row['id']}: {'proved equivalent' if proved else 'NOT proved (' + status + ')'} on {args.top} "
-          f"by k-induction of depth {args.seq} ({time.time() - begin:.0f} s)")
-    if not proved:
-        print("\n".join(line for line in result.stdout.splitlines() if "summary" in line or "failed" in line
-                        or "ERROR" in line)[-3000:])
-    return 0 if proved else 1
+    return lines
 
 
 PROVERS = {"eqy": eqy, "induct": induct, "sby": sby}
