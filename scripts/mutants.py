@@ -1498,7 +1498,8 @@ PROVERS = {"eqy": eqy, "induct": induct, "sby": sby}
 
 def prove(args):
     """Rerun the proofs of dv/mutants_equivalent.txt: each line is id, module, prover[:options]
-    and the reason; options are no-struct, deep, seq=N, blacklist=a+b and P=V."""
+    and the reason; options are no-struct, deep, seq=N, blacklist=a+b and P=V, and for sby also
+    reset, differs=a+b, ignore=a+b and engine=e (words joined by +)."""
     failed = []
     for line in EQUIVALENT.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
