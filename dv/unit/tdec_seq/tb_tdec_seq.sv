@@ -110,6 +110,28 @@ module tb_tdec_seq;
     end
   end
 
+  // the backward unit reads each forward metric once, after its write and before any other
+  logic [N_SLOTS-1:0][WIN-1:0] fresh;
+  fw_ctl_t fw_write;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      fresh = '0;
+      fw_write.valid = 1'b0;
+    end else begin
+      if (bw.valid) begin
+        if (!fresh[bw.slot][bw.pos]) begin
+          $display("ERROR: K %0d backward read of slot %0d position %0d without a forward write",
+                   k, bw.slot, bw.pos);
+          errors++;
+        end
+        fresh[bw.slot][bw.pos] = 1'b0;
+      end
+      if (fw_write.valid) fresh[fw_write.slot][fw_write.pos] = 1'b1;
+      fw_write = fw;
+    end
+  end
+
   task automatic read_table();
     int fd;
     int v0;
