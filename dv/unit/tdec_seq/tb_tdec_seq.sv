@@ -12,6 +12,7 @@ module tb_tdec_seq;
   logic                      i_clk = 1'b0;
   logic                      i_rst_n = 1'b0;
   logic                      start = 1'b0;
+  logic                      flush = 1'b0;
   logic      [    OFF_W-1:0] m;
   logic      [   LANE_W-1:0] mask;
   logic      [WIN_IDX_W-1:0] n_win;
@@ -35,7 +36,7 @@ module tb_tdec_seq;
   ) dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_flush    (1'b0),
+      .i_flush    (flush),
       .i_start    (start),
       .i_m        (m),
       .i_mask     (mask),
@@ -115,7 +116,7 @@ module tb_tdec_seq;
   fw_ctl_t fw_write;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!i_rst_n || start || flush) begin
       fresh = '0;
       fw_write.valid = 1'b0;
     end else begin
@@ -192,6 +193,25 @@ module tb_tdec_seq;
     // every block size, at one to eight iterations
     for (int i = 0; i < N_SIZES; i++) begin
       set_block(i, 1 + i % MAX_ITER);
+
+      // every fifth size is flushed once part-way and then decoded again
+      if (i % 5 == 2) begin
+        @(negedge i_clk);
+        start = 1'b1;
+        @(negedge i_clk);
+        start = 1'b0;
+        repeat (20 + (i * 97) % (4 * int'(seg))) @(negedge i_clk);
+        flush = 1'b1;
+        @(negedge i_clk);
+        flush = 1'b0;
+        @(negedge i_clk);
+        for (int o = 0; o < SEG_MAX; o++) begin
+          writes[0][o] = 0;
+          writes[1][o] = 0;
+        end
+        repeat (8) @(negedge i_clk);
+      end
+
       finished = 1'b0;
       @(negedge i_clk);
       start = 1'b1;
