@@ -166,7 +166,7 @@ taken while other builds shared the cores, so their run times say little.
 | Kill of 64 waiting jobs, 120-cycle memory | | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
-| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 129 caught by their test, 14 proved equivalent (4 with eqy, 7 with Yosys induction, 3 with SymbiYosys miters), 6 surviving: 2 waived (bus arbitration order) and 4 equivalent by reading but not proved, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
+| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 130 caught by their test, 15 proved equivalent (4 with eqy, 7 with Yosys induction, 4 with SymbiYosys miters), 4 surviving: 2 waived (bus arbitration order) and 2 equivalent by reading but not proved, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit (one run on the design before the last mh_idft, mh_ctl and mh_rrec changes; about an hour at two tests at a time on a loaded machine, so outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +83 ps with 411,118 cells, 41,649 flip-flops and 40 macros; mh_rrec +298 ps, the least margin after mh_idft; the mh_ctl row predates its round-robin completion builder; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +131 ps (mh_eq into mh_idft), no failing endpoint; 1,400,021 cells, 155,370 flip-flops, 479 macros, 630,199 µm²; 28 minutes and 4.9 GB in OpenSTA | `make synth-whole` |
@@ -177,7 +177,7 @@ taken while other builds shared the cores, so their run times say little.
 ## Known issues
 
 Release 1.0 is not claimed: the whole design is timed only before placement,
-only mh_bus and mh_crc have routed layouts, and four mutant rows that survive
+only mh_bus and mh_crc have routed layouts, and two mutant rows that survive
 are not proved equivalent.
 
 - The whole design is timed before placement only, from the fourteen unit
@@ -213,16 +213,19 @@ are not proved equivalent.
   `dv/cover/README.rst`, and some may be unreachable, which is not shown. One
   exclusion in mh_rrec (a drain order that needs two queued blocks) rests on
   reasoning only.
-- 6 of the 149 mutant rows survive. Rows 39 and 154 concern the bus
+- 4 of the 149 mutant rows survive. Rows 39 and 154 concern the bus
   arbitration order, which the specification leaves open, and are the two
-  waived rows. Rows 72, 107, 109 and 147 are equivalent by reading and not
-  proved; each reason and attempt is in `dv/known_failures.txt`. Seven
-  equivalences rest on Yosys `equiv_induct` and three on SymbiYosys
+  waived rows. Rows 72 (demapper) and 107 (decoder core) are equivalent by
+  reading and not proved; each reason and attempt is in
+  `dv/known_failures.txt`. Seven
+  equivalences rest on Yosys `equiv_induct` and four on SymbiYosys
   k-induction miters (`scripts/mutants.py sby`) rather than eqy or mcy,
   because eqy treats every matched register as a free input and cannot
   express a difference that exists only through reset or only while data is
-  invalid. Row 96 is proved for requests of at most 100 resource blocks, and
-  rows 96 and 155 from the first reset on. `scripts/mutants.py` has grown to
+  invalid. Row 96 is proved for requests of at most 100 resource blocks,
+  rows 96 and 155 from the first reset on, and row 147 for every legal QPP
+  table, with the sequencer's seeded-window rule assumed (it is asserted in
+  simulation, not proved). `scripts/mutants.py` has grown to
   about 1,600 lines, with its own expression parser for the mutant schema.
 - Random seeds beyond the ten of `make test` ran once each: random_7 to
   random_17, random_enc_3 and random_enc_4 on the design with the seed 48 fix,
