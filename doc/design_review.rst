@@ -191,7 +191,7 @@ names the test or run that covers each case, or says that none does yet.
      - A drain parity error in the same cycle as an accumulator parity error of another job was dropped, so the held drain waited for a kill that never came and the receive chain stopped.
      - serious
      - The second event is reported one cycle later from a one-entry register; an assertion checks that a held drain sees its kill within ``N_JOB_SLOTS + 8`` cycles.
-     - assertion ``a_held_drain_killed`` in every test; no test produces the coincidence, and the top level cannot time it, because each ``PARITY_INJECT`` arm poisons whichever staging write comes next and neither those writes nor the drain are seen at the ports
+     - ``make unit T=rrec`` (a job poisoned in its accumulation and one in its drain, the drain released over nine consecutive cycles so that one run brings both reports to the same cycle; both slots are reported once and released), assertion ``a_held_drain_killed`` in every test; the top level cannot time it, because each ``PARITY_INJECT`` arm poisons whichever staging write comes next and neither those writes nor the drain are seen at the ports
    * - C8
      - A HARQ fetch error restarted the combine pass and withdrew the beat on offer to mh_tdec without a kill.
      - minor

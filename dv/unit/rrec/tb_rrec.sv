@@ -229,14 +229,41 @@ module tb_rrec;
     end
   end
 
+  // coincidence sweep: one job poisoned in its accumulation, one in its drain
+  localparam int SWEEP_SPAN = 4;
+  localparam int SWEEP_DRAIN_SLOT = 54;
+  localparam int SWEEP_ACC_SLOT = 55;
+  localparam int SWEEP_CALIBRATE = 600;
+  localparam int SWEEP_BOUND = 4000;
+  logic sweep_hold = 1'b0;
+  bit sweep_on = 0;
+  int sweep_reports[N_JOB_SLOTS];
+  int sweep_report_cycle[N_JOB_SLOTS];
+  int sweep_kill_cycle[N_JOB_SLOTS];
+  int sweep_drain_cycle = -1;
+  int sweep_other = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && sweep_on) begin
+      if (parity_err_valid) begin
+        if (int'(parity_err_slot) == SWEEP_DRAIN_SLOT || int'(parity_err_slot) == SWEEP_ACC_SLOT) begin
+          sweep_reports[parity_err_slot] <= sweep_reports[parity_err_slot] + 1;
+          if (sweep_reports[parity_err_slot] == 0) sweep_report_cycle[parity_err_slot] <= cycle;
+        end else sweep_other <= sweep_other + 1;
+      end
+      if (kill_valid && sweep_kill_cycle[kill_slot] < 0) sweep_kill_cycle[kill_slot] <= cycle;
+      if (u_dut.drain_parity_err && sweep_drain_cycle < 0) sweep_drain_cycle <= cycle;
+    end
+  end
+
   // output ready with optional back-pressure; a block of a job armed part way through is taken
   // one cycle in four, so that a beat waits when the drain finds the error, and ready stays low
   // from that error until the late kill
   always @(posedge i_clk) ready_r <= stall_mode ? ($urandom_range(0, 2) != 0) : 1'b1;
-  assign stg_ready = job_stall_slot(int'(stg_hdr.slot)) == 2 ||
+  assign stg_ready = !sweep_hold && (job_stall_slot(int'(stg_hdr.slot)) == 2 ||
       ((job_inject_slot(int'(stg_hdr.slot)) > 1 ? cycle % 4 == 0 : ready_r) &&
        !u_dut.drain_parity_err && late_count == 0 &&
-       !(parity_err_valid && job_inject_slot(int'(parity_err_slot)) > 1));
+       !(parity_err_valid && job_inject_slot(int'(parity_err_slot)) > 1)));
 
   // After the drain finds a parity error, at most the beat already formed is taken, and the last
   // beat of that block never is.
@@ -412,6 +439,161 @@ module tb_rrec;
     end
   end
 
+  // one job of one code block with random soft values, the flip armed after arm_after groups;
+  // feeding stops once the job's parity error is reported
+  task automatic sweep_job(input int slot, input int k, input int k_idx, input int e,
+                           input int arm_after, output int arm_cycle);
+    be_job_t job;
+    llr_grp_t g;
+    int n;
+    job = '0;
+    job.slot = SLOT_W'(slot);
+    job.modulation = MOD_QPSK;
+    job.harq_proc = PROC_W'(slot);
+    job.seg.c = C_W'(1);
+    job.seg.k_plus = K_W'(k);
+    job.seg.k_plus_idx = K_IDX_W'(k_idx);
+    job.seg.e_small = G_W'(e);
+    job.seg.e_large = G_W'(e);
+    job.seg.n_small = C_W'(1);
+    arm_cycle = -1;
+    be_job_valid <= 1'b1;
+    be_job <= job;
+    @(posedge i_clk);
+    while (!be_job_ready) @(posedge i_clk);
+    be_job_valid <= 1'b0;
+    n = 0;
+    while (n < e && sweep_reports[slot] == 0) begin
+      g = '0;
+      g.slot = SLOT_W'(slot);
+      g.count = 4'd2;
+      g.last_job = n + 2 == e;
+      for (int i = 0; i < 2; i++) g.llr[i] = 6'($urandom_range(0, 63));
+      llr_valid <= 1'b1;
+      llr <= g;
+      @(posedge i_clk);
+      while (!llr_ready) @(posedge i_clk);
+      n += 2;
+      if (n == 2 * arm_after) begin
+        llr_valid <= 1'b0;
+        repeat (16) @(posedge i_clk);
+        parity_inject <= 1'b1;
+        arm_cycle = cycle;
+        @(posedge i_clk);
+        parity_inject <= 1'b0;
+      end
+    end
+    llr_valid <= 1'b0;
+  endtask
+
+  // The drain job (K = 1,056, flip in row 8, no repetition) fills its slot and holds its first
+  // beat. The accumulation job (K = 40, flip late in the first lap, E over four laps) then
+  // starts, and the drain is let go release_at cycles after that start.
+  task automatic sweep_run(input int release_at, output int report_acc, output int report_drain,
+                           output int drain_found);
+    int arm_cycle;
+    int last_report;
+    int start;
+    while (busy != '0) @(posedge i_clk);
+    foreach (sweep_reports[s]) begin
+      sweep_reports[s] = 0;
+      sweep_report_cycle[s] = -1;
+      sweep_kill_cycle[s] = -1;
+    end
+    sweep_drain_cycle = -1;
+    for (int i = 0; i < 4; i++) rv_col[i] <= 7'(rv_table[0][i]);
+    foreach (slot_inject[s]) begin
+      slot_inject[s] = 0;
+      slot_stall[s]  = 0;
+    end
+    stall_mode = 0;
+    @(posedge i_clk);
+    killed_slot[SWEEP_DRAIN_SLOT] = 1'b1;
+    killed_slot[SWEEP_ACC_SLOT] = 1'b1;
+    slot_inject[SWEEP_DRAIN_SLOT] = 1;
+    slot_inject[SWEEP_ACC_SLOT] = 1;
+    sweep_hold <= 1'b1;
+    sweep_job(SWEEP_DRAIN_SLOT, 1056, 92, 3000, 4, arm_cycle);
+    while (!(stg_valid && int'(stg_hdr.slot) == SWEEP_DRAIN_SLOT)) @(posedge i_clk);
+    repeat (20) @(posedge i_clk);
+    start = cycle;
+    fork
+      sweep_job(SWEEP_ACC_SLOT, 40, 0, 600, 60, arm_cycle);
+      begin
+        while (cycle < start + release_at) @(posedge i_clk);
+        sweep_hold <= 1'b0;
+      end
+    join
+
+    // both slots must be reported, killed and let go
+    while ((sweep_reports[SWEEP_ACC_SLOT] == 0 || sweep_reports[SWEEP_DRAIN_SLOT] == 0) &&
+           cycle - start < SWEEP_BOUND)
+      @(posedge i_clk);
+    foreach (sweep_reports[s])
+    if ((s == SWEEP_ACC_SLOT || s == SWEEP_DRAIN_SLOT) && sweep_reports[s] == 0) begin
+      error($sformatf("sweep %0d: slot %0d poisoned and never reported", release_at, s));
+      kill_req <= 1'b1;
+      kill_req_slot <= SLOT_W'(s);
+      @(posedge i_clk);
+      kill_req <= 1'b0;
+    end
+    last_report = sweep_report_cycle[SWEEP_ACC_SLOT] > sweep_report_cycle[SWEEP_DRAIN_SLOT] ?
+        sweep_report_cycle[SWEEP_ACC_SLOT] : sweep_report_cycle[SWEEP_DRAIN_SLOT];
+    while ((busy[SWEEP_ACC_SLOT] || busy[SWEEP_DRAIN_SLOT]) && cycle - last_report < SWEEP_BOUND)
+      @(posedge i_clk);
+    if (busy[SWEEP_ACC_SLOT] || busy[SWEEP_DRAIN_SLOT])
+      error($sformatf("sweep %0d: slot still busy %0d cycles after its parity error", release_at,
+                      SWEEP_BOUND));
+    repeat (8) @(posedge i_clk);
+    foreach (sweep_reports[s])
+    if (sweep_reports[s] > 1)
+      error($sformatf("sweep %0d: slot %0d reported %0d times", release_at, s, sweep_reports[s]));
+    report_acc = sweep_report_cycle[SWEEP_ACC_SLOT] - start;
+    report_drain = sweep_report_cycle[SWEEP_DRAIN_SLOT] - start;
+    drain_found = sweep_drain_cycle - start;
+    $display("sweep release %0d: accumulation error at %0d, drain error found at %0d and reported at %0d, drain killed at %0d, held %0d cycles",
+             release_at, report_acc, drain_found, report_drain,
+             sweep_kill_cycle[SWEEP_DRAIN_SLOT] - start,
+             sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle);
+    if (sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle > N_JOB_SLOTS + 8)
+      error($sformatf("sweep %0d: held drain waited %0d cycles for its kill", release_at,
+                      sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle));
+  endtask
+
+  // A first run with the drain let go late gives each error's report cycle on its own; the
+  // sweep then places the drain report from SWEEP_SPAN cycles before to SWEEP_SPAN cycles
+  // after the accumulation report.
+  task automatic sweep_coincidence();
+    int acc_alone, drain_alone, found_alone, delay, center;
+    int acc, drain, found, hits;
+    sweep_on = 1;
+    sweep_run(SWEEP_CALIBRATE, acc_alone, drain_alone, found_alone);
+    delay = drain_alone - SWEEP_CALIBRATE;
+    center = acc_alone - delay;
+    if (drain_alone <= acc_alone || center < SWEEP_SPAN)
+      error($sformatf("sweep: drain released at %0d reported at %0d, accumulation at %0d",
+                      SWEEP_CALIBRATE, drain_alone, acc_alone));
+    hits = 0;
+    for (int offset = -SWEEP_SPAN; offset <= SWEEP_SPAN; offset++) begin
+      sweep_run(center + offset, acc, drain, found);
+      if (acc != acc_alone)
+        $display("sweep release %0d: accumulation report moved from %0d to %0d", center + offset,
+                 acc_alone, acc);
+      // a hit is a run in which the drain error, at its own report delay, meets the
+      // accumulation error at the report port
+      if (found + drain_alone - found_alone == acc_alone) begin
+        hits++;
+        $display("sweep release %0d: both errors due in cycle %0d, reported in %0d and %0d",
+                 center + offset, acc_alone, acc, drain);
+      end
+    end
+    $display("sweep: %0d of %0d runs put both parity errors in the same cycle",
+             hits, 2 * SWEEP_SPAN + 1);
+    if (hits == 0) error("sweep: no run put both parity errors in the same cycle");
+    if (sweep_other != 0) error($sformatf("sweep: %0d parity errors on other slots", sweep_other));
+    sweep_on = 0;
+  endtask
+
   // drivers
   initial begin
     int pos;
@@ -550,6 +732,7 @@ module tb_rrec;
     n = 0;
     for (int j = 0; j < n_jobs; j++) if (job_inject[j] != 0) n++;
     if (n_parity != n) error($sformatf("%0d parity errors reported, expected %0d", n_parity, n));
+    sweep_coincidence();
     if (n_poison_ready_high == 0) error("no parity error found by the drain with the output ready");
     if (other_kill_job >= 0 && !other_kill_done)
       error("no kill went out in the cycle of a drain parity error");
