@@ -33,6 +33,9 @@ module tb_mh_bdm #(
   int seed = 1;
   string dump_dir = "";
   bit keep_going = 1'b0;
+  bit reg_reset_only = 1'b0;
+  bit reg_reset_done = 1'b0;
+  longint reset_release = 0;
 
   // clock and reset
   logic clk = 1'b0;
@@ -974,6 +977,93 @@ module tb_mh_bdm #(
     end
   endtask
 
+  // The registers that the common check leaves out, read by the reg_reset test. STATUS is
+  // read first, well before the clearing sweep can set INIT_DONE.
+  task automatic check_reset_extra(input bit after_traffic);
+    localparam int INIT_EARLIEST = 1000;
+    logic [15:0] unmapped[13] = '{
+        16'h006C,
+        16'h007C,
+        16'h009C,
+        16'h00BC,
+        16'h00DC,
+        16'h00FC,
+        16'h0110,
+        16'h0220,
+        16'h0340,
+        16'h06F0,
+        16'h1000,
+        16'h8000,
+        16'hFFFC
+    };
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [31:0] previous;
+    logic [31:0] time_read;
+    longint time_cycle;
+    longint ar_cycle;
+    int reset_value;
+
+    axil_read_at(reg_addr("STATUS"), value, ar_cycle);
+    void'(mh_reg_reset("STATUS", reset_value));
+    if (ar_cycle - reset_release > INIT_EARLIEST)
+      note($sformatf("STATUS read %0d cycles after reset, INIT_DONE not compared",
+                     ar_cycle - reset_release));
+    else if (value != 32'(reset_value))
+      fail($sformatf("STATUS %0d cycles after reset reads %h, expected %h",
+                     ar_cycle - reset_release, value, reset_value));
+
+    foreach (unmapped[i]) begin
+      axil_read(unmapped[i], value);
+      if (value != 0) fail($sformatf("unmapped address %h reads %h", unmapped[i], value));
+    end
+
+    // TIME counts from 0 at the end of reset, sampled between the address and data handshakes
+    axil_read_at(reg_addr("TIME"), value, ar_cycle);
+    if (longint'(value) + 2 < ar_cycle - reset_release || longint'(value) > tb_cycle - reset_release + 1)
+      fail($sformatf("TIME reads %0d, read between cycles %0d and %0d after reset", value,
+                     ar_cycle - reset_release, tb_cycle - reset_release));
+    previous = value;
+    time_read = value;
+    time_cycle = ar_cycle - reset_release;
+    axil_read_at(reg_addr("TIME"), value, ar_cycle);
+    if (value <= previous || longint'(value) > tb_cycle - reset_release + 1)
+      fail($sformatf("TIME reads %0d after %0d, at cycle %0d after reset", value, previous,
+                     tb_cycle - reset_release));
+
+    void'(mh_reg_reset("QUEUE_LEVEL", reset_value));
+    reg_read("QUEUE_LEVEL", 0, value);
+    if (value != 32'(reset_value))
+      fail($sformatf("QUEUE_LEVEL after reset reads %h, expected %h", value, reset_value));
+    void'(mh_reg_reset("PROC_CMD", reset_value));
+    reg_read("PROC_CMD", 0, value);
+    if (value != 32'(reset_value))
+      fail($sformatf("PROC_CMD (write only) after reset reads %h, expected %h", value,
+                     reset_value));
+
+    // the whole BUILD word, unused bits included
+    expected = 32'(mh_field_put("BUILD_ENABLE_256QAM", int'(ENABLE_256QAM)) |
+                   mh_field_put("BUILD_ENABLE_ENC", int'(ENABLE_ENC)) |
+                   mh_field_put("BUILD_N_ENGINES", N_ENGINES) |
+                   mh_field_put("BUILD_LOG2_N_PROCESSES", $clog2(N_PROCESSES)) |
+                   mh_field_put("BUILD_N_JOB_SLOTS", N_JOB_SLOTS));
+    if (ENABLE_256QAM && ENABLE_ENC && expected != 32'(mh_const("BUILD_DEFAULT")))
+      fail($sformatf("the default build should read BUILD %h, the header gives %h", expected,
+                     mh_const("BUILD_DEFAULT")));
+    reg_read("BUILD", 0, value);
+    if (value != expected) fail($sformatf("BUILD reads %h, expected %h", value, expected));
+
+    // only a marker taken while the carrier is enabled sets the flag, and reset disables it
+    if (after_traffic)
+      for (int c = 0; c < N_CARRIERS; c++) begin
+        reg_read("CAR_SUBFRAME", c, value);
+        if (value[16]) fail($sformatf("CAR_SUBFRAME[%0d] reads %h after reset", c, value));
+      end
+    note($sformatf("register reset values read %s reset, TIME %0d at cycle %0d after it",
+                   after_traffic ? "after the traffic" : "after power-on", time_read,
+                   time_cycle));
+  endtask
+
   // reset values and build parameters
   task automatic check_reset_values(input bit after_traffic);
     string names[$] = '{
@@ -1019,6 +1109,7 @@ module tb_mh_bdm #(
     logic [15:0] unmapped[3] = '{16'h0048, 16'h004C, 16'h0FFC};
     logic [31:0] value;
     int reset_value;
+    if (reg_reset_only) check_reset_extra(after_traffic);
     foreach (names[i]) begin
       // carriers still run after a reset in traffic, and whether a disabled lane loads
       // CAR_SUBFRAME from their markers is left open
@@ -1812,6 +1903,10 @@ module tb_mh_bdm #(
       reg_read("ID", 0, value);
     end
     check_reset_values(!first);
+    if (reg_reset_only && (!first || reset_at < 0)) begin
+      reg_reset_done = 1'b1;
+      finish_test("register reset values read");
+    end
     wait_init_done();
     apply_setup();
     start_rings();
@@ -1865,6 +1960,7 @@ module tb_mh_bdm #(
     repeat (reset_cycles - 1) @(posedge clk);
     rst_n <= 1'b1;
     released   = tb_cycle;
+    reset_release = released;
 
     read_done  = 1'b0;
     write_done = 1'b0;
@@ -2019,7 +2115,8 @@ module tb_mh_bdm #(
     $display("DRAM: at most %0d reads outstanding, %0d transactions flushed by reset",
              u_dram.stat_max_reads, u_dram.stat_flushed);
     if (dump_fd != 0) $fclose(dump_fd);
-    if (fail_count == 0 && completed_total == expected_total && descs.size() > 0) begin
+    if (fail_count == 0 && (completed_total == expected_total || reg_reset_done) &&
+        descs.size() > 0) begin
       $display("TEST PASSED");
     end else begin
       if (fail_count == 0) fail("not every descriptor completed");
@@ -2088,6 +2185,7 @@ module tb_mh_bdm #(
     end
     void'($value$plusargs("dump=%s", dump_dir));
     keep_going = $test$plusargs("keep_going");
+    reg_reset_only = $test$plusargs("reg_reset");
     if (sample_period < 1) sample_period = 1;
     u_dram.latency = dram_latency;
     u_dram.latency_max = dram_latency_max;
@@ -2109,6 +2207,7 @@ module tb_mh_bdm #(
     rst_n = 1'b0;
     repeat (16) @(posedge clk);
     rst_n <= 1'b1;
+    reset_release = tb_cycle;
 
     fork
       begin
