@@ -89,6 +89,8 @@ class CaseBuilder:
         self.check_status = False
         self.check_estimates = False
         self.stat_cb = 0
+        self.stat_killed_before = 0
+        self.stat_open = False
         self.irq = 0
         self.watchdog = None
         self.crc_init = (tables.crc_init_a(), tables.crc_init_b())
@@ -280,12 +282,23 @@ class CaseBuilder:
             self.harq_areas(entry)
         entry.flags_mask, flags = killed_flags(entry.mode, entry.flags, in_flight, combined)
         entry.expect = (status, entry.flags_mask, flags, num_cb, 0, 0)
+        if in_flight:
+            self.stat_open = True
 
     def lose(self, entry):
         """A job caught by a reset: no completion, process table cleared by the reset."""
         num_cb = coding.segment(entry.desc.tb_size, entry.desc.qm, entry.desc.num_rb).num_cb
         entry.flags_mask = 0
         entry.expect = (NO_COMPLETION, 0, 0, num_cb, 0, 0)
+        self.stat_open = True
+
+    def reset(self):
+        """A reset of the block: the process table and the statistics counters are cleared."""
+        self.table.reset()
+        self.stat_cb = 0
+        self.stat_open = False
+        self.stat_killed_before = sum(1 for entry in self.entries
+                                      if entry.expect is not None and entry.expect[0] in KILL_STATUSES)
 
     def harq_areas(self, entry):
         """HARQ areas of a job that writes back, compared with the run without the fault."""
@@ -311,9 +324,17 @@ class CaseBuilder:
 
     def status_checks(self):
         lines = []
-        if not self.check_status:
-            return lines
         killed = sum(1 for entry in self.entries if entry.expect[0] in KILL_STATUSES)
+        killed -= self.stat_killed_before
+        if not self.check_status:
+            # the counters alone, where no job may end in two ways and no code block is
+            # decoded by a job that is killed or lost
+            if any(entry.alternative is not None for entry in self.entries):
+                return lines
+            lines.append("stat STAT_KILLED %d" % killed)
+            if self.stat_cb is not None and not self.stat_open:
+                lines.append("stat STAT_CB %d" % self.stat_cb)
+            return lines
         lines.append("stat STAT_KILLED %d" % killed)
         if self.stat_cb is not None:
             lines.append("stat STAT_CB %d" % self.stat_cb)
@@ -673,7 +694,7 @@ def case_reset_mid(seed):
     b.admit(first)
     b.complete(first)
     b.admit(waiting)
-    b.table.reset()
+    b.reset()
 
     # the testbench posts the unfinished descriptors again after the reset
     b.admit(waiting)
@@ -1378,7 +1399,7 @@ def case_reset_busy(seed):
     b.complete(first)
     b.admit(caught)
     b.lose(caught)
-    b.table.reset()
+    b.reset()
 
     b.admit(retx)
     b.admit(reuse)
