@@ -56,6 +56,7 @@ class Entry:
     expect: tuple = None
     out: bytes = b""
     alternative: tuple = None
+    decoded: bool = False
 
 
 class CarrierPlan:
@@ -223,6 +224,7 @@ class CaseBuilder:
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
+        entry.decoded = True
         soft = self.receive(entry)
         mode = entry.mode
         flags = entry.flags
@@ -328,11 +330,15 @@ class CaseBuilder:
         killed -= self.stat_killed_before
         if not self.check_status:
             # the counters alone, where no job may end in two ways and no code block is
-            # decoded by a job that is killed or lost
+            # decoded by a job that is killed or lost; STAT_CB only where every decode job
+            # that ends with a CRC result was decoded here, which a random case does itself
             if any(entry.alternative is not None for entry in self.entries):
                 return lines
             lines.append("stat STAT_KILLED %d" % killed)
-            if self.stat_cb is not None and not self.stat_open:
+            counted = all(entry.decoded for entry in self.entries
+                          if entry.desc.opcode != rx.OP_ENCODE
+                          and entry.expect[0] in (rx.OK, rx.CRC_FAIL))
+            if self.stat_cb is not None and not self.stat_open and counted:
                 lines.append("stat STAT_CB %d" % self.stat_cb)
             return lines
         lines.append("stat STAT_KILLED %d" % killed)

@@ -378,6 +378,7 @@ module tb_mh_bdm #(
   bit posted[int];
   int epoch_completions = 0;
   int epoch_crc_fail = 0;
+  int epoch_killed = 0;
   int status_histogram[16] = '{default: 0};
   int index_line[int];
   logic [7:0] tail_snapshot[int][$];
@@ -1060,7 +1061,7 @@ module tb_mh_bdm #(
         if (value[16]) fail($sformatf("CAR_SUBFRAME[%0d] reads %h after reset", c, value));
       end
     note($sformatf("register reset values read %s reset, TIME %0d at cycle %0d after it",
-                   after_traffic ? "after the traffic" : "after power-on", time_read,
+                   after_traffic ? string'("after the traffic") : string'("after power-on"), time_read,
                    time_cycle));
   endtask
 
@@ -1491,6 +1492,11 @@ module tb_mh_bdm #(
     end
     status_histogram[status]++;
     if (status == mh_const("ST_CRC_FAIL")) epoch_crc_fail++;
+    if (status inside {mh_const("ST_FRONT_END_ERROR"), mh_const("ST_LATE"),
+                       mh_const("ST_DECODER_TIMEOUT"), mh_const("ST_PARITY_ERROR"),
+                       mh_const("ST_OUTPUT_ERROR"), mh_const("ST_ABORTED"),
+                       mh_const("ST_INPUT_ERROR")})
+      epoch_killed++;
     note($sformatf(
          "%s: status %0d flags %h slot %0d cb %0d crc_ok %h iter %0d finish %0d",
          who,
@@ -2026,6 +2032,7 @@ module tb_mh_bdm #(
 
     epoch_completions = 0;
     epoch_crc_fail = 0;
+    epoch_killed = 0;
     check_cpl_irq = 1'b0;
   endtask
 
@@ -2060,8 +2067,12 @@ module tb_mh_bdm #(
       if (int'(value) != stat_expect[name])
         fail($sformatf("%s %0d, the model expects %0d", name, value, stat_expect[name]));
     end
+    // without the model's count, from the completions, each checked against the model
     reg_read("STAT_KILLED", 0, value);
     note($sformatf("STAT_KILLED %0d", value));
+    if (!stat_expect.exists("STAT_KILLED") && int'(value) != epoch_killed)
+      fail($sformatf("STAT_KILLED %0d for %0d completions with a kill status", value,
+                     epoch_killed));
     reg_read("STAT_CB", 0, value);
     note($sformatf("STAT_CB %0d", value));
     for (int c = 0; c < N_CARRIERS; c++) begin
