@@ -48,6 +48,8 @@ GLS_UNIT := $(or $(UNIT),mh_ctl)
 GLS_TEST := $(or $(T),$(patsubst mh_%,%,$(GLS_UNIT)))
 GLS_DIR := $(abspath $(BUILD))/gls/$(GLS_TEST)
 GLS_NETLIST := $(call unit_netlist,$(GLS_UNIT))
+# the wrapper takes the parameters of the unit's RTL header
+GLS_UNIT_RTL := rtl/$(patsubst mh_%,%,$(GLS_UNIT))/$(GLS_UNIT).sv
 ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS := $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
 ASAP7_MODELS_VERILATOR := $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_MODELS)) $(ASAP7_CELLS)/dff.v \
@@ -62,7 +64,7 @@ gls: $(GLS_NETLIST)
 	$(PYTHON) syn/ram/check/macros.py $(GLS_DIR)/macros.sv
 	@if [ -f dv/unit/$(GLS_TEST)/gen.py ]; then $(PYTHON) dv/unit/$(GLS_TEST)/gen.py $(GLS_DIR); fi
 	$(PYTHON) dv/gls/wrap.py $(GLS_NETLIST) $(GLS_UNIT) $(or $(wildcard dv/gls/$(GLS_TEST).probes),-) \
-	  $(GLS_DIR)/gate.v $(GLS_DIR)/wrapper.sv
+	  $(GLS_DIR)/gate.v $(GLS_DIR)/wrapper.sv $(GLS_UNIT_RTL)
 	$(VERILATOR) $(GLS_VFLAGS) $(MH_PKGS) $(GLS_RTL_$(GLS_TEST)) $(GLS_DIR)/macros.sv $(GLS_DIR)/gate.v \
 	  $(GLS_DIR)/wrapper.sv $(ASAP7_MODELS_VERILATOR) $(wildcard dv/unit/$(GLS_TEST)/*.sv) \
 	  --top-module tb_$(GLS_TEST) -Mdir $(GLS_DIR)/obj \
@@ -79,18 +81,23 @@ gls: $(GLS_NETLIST)
 	@grep -q "TEST PASSED" $(GLS_DIR)/reset.log
 
 # One top-level test (T, default qpsk_small) with the netlist of one unit in place of its RTL and
-# the rest of mh_bdm in RTL. A case with a reference run is not taken.
+# the rest of mh_bdm in RTL. A case with a reference run first runs that case without its fault
+# on the same build, as make top does.
 GLS_TOP_NAME := $(patsubst mh_%,%,$(GLS_UNIT))
 GLS_TOP_T := $(or $(T),qpsk_small)
 GLS_TOP_DIR := $(abspath $(BUILD))/gls/top_$(GLS_TOP_NAME)
-GLS_TOP_RTL = $(filter-out $(shell grep -v '_pkg\.sv$$' rtl/$(GLS_TOP_NAME)/$(GLS_TOP_NAME).f), \
+# Only the RTL of modules that the netlist defines is left out, because other units share some
+# modules of a unit's folder (mh_crc_engine, mh_crc_matrix). One module per file gives the names,
+# and a kept module's netlist name (\mh_rrec_drain$$mh_rrec) starts with its RTL name.
+GLS_TOP_MODULES = $(shell sed -n 's/^module \\\?\([A-Za-z0-9_]*\).*/\1/p' $(GLS_NETLIST))
+GLS_TOP_RTL = $(filter-out $(addprefix %/,$(addsuffix .sv,$(GLS_TOP_MODULES))), \
   $(shell sed -n 's/^-f //p' rtl/mh.f | xargs cat))
 
 gls-top: $(GLS_NETLIST)
 	@mkdir -p $(GLS_TOP_DIR)
 	$(PYTHON) syn/ram/check/macros.py $(GLS_TOP_DIR)/macros.sv
 	$(PYTHON) dv/gls/wrap.py $(GLS_NETLIST) $(GLS_UNIT) $(or $(wildcard dv/gls/$(GLS_TOP_NAME).probes),-) \
-	  $(GLS_TOP_DIR)/gate.v $(GLS_TOP_DIR)/wrapper.sv
+	  $(GLS_TOP_DIR)/gate.v $(GLS_TOP_DIR)/wrapper.sv $(GLS_UNIT_RTL)
 	$(VERILATOR) $(GLS_VFLAGS) $(GLS_TOP_RTL) $(GLS_TOP_DIR)/macros.sv $(GLS_TOP_DIR)/gate.v \
 	  $(GLS_TOP_DIR)/wrapper.sv $(ASAP7_MODELS_VERILATOR) $(TOP_SOURCES) $(abspath $(TOP_DPI)) \
 	  -CFLAGS -I$(abspath sw) --top-module tb_mh_bdm -Mdir $(GLS_TOP_DIR)/obj \
@@ -101,9 +108,14 @@ gls-top-run:
 	@test -n "$(TOP_LINE)" || (echo "test $(T) is not in dv/top/tests.txt"; exit 1)
 	@test -z "$(TOP_VARIANT)" || (echo "test $(T) needs another build"; exit 1)
 	@rm -rf $(GLS_TOP_DIR)/$(T) && mkdir -p $(GLS_TOP_DIR)/$(T)
-	$(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(GLS_TOP_DIR)/$(T)/case
-	@test ! -d $(GLS_TOP_DIR)/$(T)/case/ref || (echo "test $(T) needs a reference run"; exit 1)
+	MH_TOP_BIN=$(GLS_TOP_DIR)/obj/Vtb_mh_bdm $(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(GLS_TOP_DIR)/$(T)/case
+	@if [ -d $(GLS_TOP_DIR)/$(T)/case/ref ]; then \
+	  cd $(GLS_TOP_DIR)/$(T) && $(GLS_TOP_DIR)/obj/Vtb_mh_bdm $(TOP_RUN_ARGS) +case=$(GLS_TOP_DIR)/$(T)/case/ref \
+	    +ref_dump=$(GLS_TOP_DIR)/$(T)/ref_dump.txt $(TOP_SIM_ARGS) > ref.log 2>&1; \
+	  if [ $$? != 0 ] || ! grep -q "^TEST PASSED" ref.log; then \
+	    tail -20 ref.log; echo "the run without the fault failed"; exit 1; fi; fi
 	cd $(GLS_TOP_DIR)/$(T) && $(GLS_TOP_DIR)/obj/Vtb_mh_bdm $(TOP_RUN_ARGS) +case=$(GLS_TOP_DIR)/$(T)/case \
-	  $(TOP_SIM_ARGS) > sim.log 2>&1; echo $$? > exit_code; tail -8 sim.log
+	  $(TOP_SIM_ARGS) $$(test -d case/ref && echo +ref=$(GLS_TOP_DIR)/$(T)/ref_dump.txt) \
+	  > sim.log 2>&1; echo $$? > exit_code; tail -8 sim.log
 	@test "$$(cat $(GLS_TOP_DIR)/$(T)/exit_code)" = 0 && grep -q "^TEST PASSED" $(GLS_TOP_DIR)/$(T)/sim.log && \
 	  ! grep -q -e "TEST FAILED" -e "%Error" $(GLS_TOP_DIR)/$(T)/sim.log

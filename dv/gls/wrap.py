@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Put a unit netlist under a wrapper with the unit's name and the RTL registers its test reads.
 
-Usage: wrap.py <netlist> <unit> <probe list or -> <netlist out> <wrapper out>
+Usage: wrap.py <netlist> <unit> <probe list or -> <netlist out> <wrapper out> [<unit RTL>]
 
 The netlist module is renamed <unit>_gate. The wrapper has the same ports and adds, under their
 RTL names, the registers that the unit test reads through the hierarchy, each taken from the
@@ -15,6 +15,10 @@ line:
 Synthesis numbers the one-hot bits in its own order, so such a register reads as 0 in its reset
 state and as 1 in every other state, which is all that a comparison with the reset state needs.
 The wrapper checks that a clock edge in reset leaves bit 0 alone set.
+
+Given the unit's RTL, the wrapper takes its package imports and parameters, so that an instance
+that sets them (mh_bdm sets N_REQ of mh_bus) elaborates. The netlist was synthesized with the
+default values, and the wrapper stops the simulation when an instance sets another value.
 """
 import re
 import sys
@@ -49,6 +53,25 @@ def port_lines(name, path, text):
     if len(starts) != 1 or f".{port}(" not in text[starts[0]:text.index(");", starts[0])]:
         sys.exit(f"wrap: no single kept instance {instance} with port {port}")
     return [f"  logic {name};", f"  assign {name} = gate.{instance}.{port};"]
+
+
+def rtl_header(path, unit):
+    """Package imports and parameter declarations (type, name, default) of the unit's RTL."""
+    text = re.sub(r"//[^\n]*", "", open(path).read())
+    head = re.search(rf"^module {re.escape(unit)}\b", text, re.M)
+    if not head:
+        sys.exit(f"wrap: module {unit} not found in {path}")
+    rest = text[head.end():]
+    imports = re.findall(r"^\s*(import\s+\w+::\*;)", rest[:rest.index("(")], re.M)
+    params = []
+    block = re.match(r"(?:\s*import\s+\w+::\*;)*\s*#\((.*?)\)\s*\(", rest, re.S)
+    if block:
+        for decl in block.group(1).split(","):
+            found = re.match(r"\s*parameter\s+(.*?)\s*(\w+)\s*=\s*(.+?)\s*$", decl, re.S)
+            if not found:
+                sys.exit(f"wrap: parameter not understood in {path}: {decl.strip()}")
+            params.append(found.groups())
+    return imports, params
 
 
 def probe_lines(spec, text):
@@ -91,6 +114,7 @@ def probe_lines(spec, text):
 
 def main():
     netlist, unit, probes, netlist_out, wrapper_out = sys.argv[1:6]
+    imports, params = rtl_header(sys.argv[6], unit) if len(sys.argv) > 6 else ([], [])
     text = open(netlist).read()
     ports = read_ports(text, unit)
     renamed, count = re.subn(rf"^module {re.escape(unit)}(\s*\()", rf"module {unit}_gate\1", text,
@@ -99,12 +123,24 @@ def main():
         sys.exit(f"wrap: {count} definitions of {unit}")
     spec = "" if probes == "-" else open(probes).read()
 
-    lines = [f"module {unit} ("]
+    lines = [f"module {unit}"] + [f"  {line}" for line in imports]
+    if params:
+        lines.append("#(")
+        lines.append(",\n".join(f"    parameter {kind} {name} = {value}" for kind, name, value in params))
+        lines.append(") (")
+    elif imports:
+        lines.append("(")
+    else:
+        lines[-1] += " ("
     lines.append(",\n".join(f"    {direction} wire {width} {name}".replace("  ", " ")
                              for direction, width, name in ports))
     lines += [");", "", f"  {unit}_gate gate ("]
     lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
     lines += ["  );", ""]
+    for kind, name, value in params:
+        lines += ["  initial begin",
+                  f"    if ({name} != ({value})) $fatal(1, \"{unit}: the netlist holds {name} = {value}\");",
+                  "  end"]
     lines += probe_lines(spec, text)
     lines += ["", "endmodule", ""]
     with open(netlist_out, "w") as out:
