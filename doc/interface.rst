@@ -560,11 +560,12 @@ again only after every unit has released it. Every unit discards the killed
 job's work in the cycle of the kill and waits only for the bus requests that it
 has already issued.
 
-The kill and the killed job's data may reach a unit in either order. A beat,
-block or burst of a killed slot that reaches a unit after the kill is discarded
-as if it had been there at the kill. ``mh_crc`` receives ``o_killed`` as
-``i_killed`` and counts a slot as killed in a cycle in which its ``i_killed``
-bit is set or ``i_kill_valid`` names it. Its rules are these.
+The kill and the killed job's decoded beats may reach ``mh_crc`` in either
+order, and ``mh_crc`` does not rely on the decoder to stop them. A beat of a
+killed slot that arrives after the kill is discarded as if it had
+been there at the kill. ``mh_crc`` receives ``o_killed`` as ``i_killed`` and
+counts a slot as killed in a cycle in which its ``i_killed`` bit is set or
+``i_kill_valid`` names it. Its rules are these.
 
 .. list-table::
    :header-rows: 1
