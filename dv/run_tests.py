@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import subprocess
 import sys
@@ -37,12 +38,20 @@ def known_failures():
     return names
 
 
-def run(name, cmd, log_dir):
+def timed(cmd, log):
+    """(passed, wall seconds, processor seconds) of a command and every process it waited for."""
     start = time.time()
-    log = log_dir / (name.replace("/", "_") + ".log")
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return name, result.returncode == 0, time.time() - start, log
+        process = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode == 0, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def run(name, cmd, log_dir):
+    log = log_dir / (name.replace("/", "_") + ".log")
+    ok, wall, cpu = timed(cmd, log)
+    return name, ok, wall, cpu, log
 
 
 def main():
@@ -79,9 +88,9 @@ def main():
     # build, every top-level test on it fails here rather than rebuild in parallel
     for build in sorted({build_of[name] for name, _ in jobs if name.startswith("top/")}):
         build_log = log_dir / f"top_build_{build}.log"
-        with open(build_log, "w") as handle:
-            built = subprocess.run(["make", "-s", f"top_build_{build}"], cwd=ROOT, stdout=handle,
-                                   stderr=subprocess.STDOUT).returncode == 0
+        built, wall, cpu = timed(["make", "-s", f"top_build_{build}"], build_log)
+        print(f"{'BUILT' if built else 'NOT BUILT':18s} {'top build ' + build:32s} {wall:7.1f} s {cpu:7.1f} s cpu",
+              flush=True)
         if not built:
             for name, _ in jobs:
                 if build_of.get(name) == build:
@@ -92,7 +101,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         futures = [pool.submit(run, name, cmd, log_dir) for name, cmd in jobs]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, log = future.result()
+            name, ok, seconds, cpu, log = future.result()
             if ok:
                 passed.append(name)
                 verdict = "PASS"
@@ -102,7 +111,8 @@ def main():
             else:
                 failed.append(name)
                 verdict = "FAIL"
-            print(f"{verdict:18s} {name:32s} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+            print(f"{verdict:18s} {name:32s} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}",
+                  flush=True)
 
     for name in known_failed:
         print(f"known failing: {name}: {known[name]}")
