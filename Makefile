@@ -7,6 +7,9 @@ BUILD := build
 VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
+# a unit test spends most of its time in the C++ compiler and runs for seconds, so its model is
+# compiled without optimization; the top-level simulator keeps -O1 for its long runs
+UNIT_CFLAGS ?= -CFLAGS -O0
 
 .PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth formal pnr
 
@@ -17,7 +20,7 @@ all: lint test elab
 unit:
 	@mkdir -p $(BUILD)/unit/$(T)
 	@if [ -f dv/unit/$(T)/gen.py ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
-	$(VERILATOR) $(VFLAGS) -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) --top-module tb_$(T) \
+	$(VERILATOR) $(VFLAGS) $(UNIT_CFLAGS) -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) --top-module tb_$(T) \
 	  -Mdir $(BUILD)/unit/$(T)/obj > $(BUILD)/unit/$(T)/build.log 2>&1 || (tail -30 $(BUILD)/unit/$(T)/build.log; exit 1)
 	cd $(BUILD)/unit/$(T) && ./obj/Vtb_$(T) +verilator+rand+reset+2 +verilator+seed+1 \
 	  $(shell cat dv/unit/$(T)/plusargs 2>/dev/null) $(PLUSARGS) | tee sim.log
@@ -60,7 +63,7 @@ synth:
 	$(MAKE) -f syn/synth.mk UNIT=$(or $(UNIT),mh_bdm)
 
 formal:
-	TMPDIR=/tmp $(MAKE) -C dv/formal all BUILD=$(abspath $(BUILD))/formal
+	TMPDIR=/tmp $(MAKE) -j $(JOBS) -C dv/formal all BUILD=$(abspath $(BUILD))/formal
 
 # layout of one unit with the stock flow (outside CI)
 pnr:

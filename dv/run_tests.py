@@ -84,35 +84,48 @@ def main():
     known = known_failures()
     passed, failed, known_failed = [], [], []
 
-    # each top-level simulator is built once before the cases run; when one does not
-    # build, every top-level test on it fails here rather than rebuild in parallel
-    for build in sorted({build_of[name] for name, _ in jobs if name.startswith("top/")}):
-        build_log = log_dir / f"top_build_{build}.log"
-        built, wall, cpu = timed(["make", "-s", f"top_build_{build}"], build_log)
-        print(f"{'BUILT' if built else 'NOT BUILT':18s} {'top build ' + build:32s} {wall:7.1f} s {cpu:7.1f} s cpu",
-              flush=True)
-        if not built:
-            for name, _ in jobs:
-                if build_of.get(name) == build:
-                    failed.append(name)
-                    print(f"{'FAIL':18s} {name:32s} {0.0:7.1f} s  {build_log.relative_to(ROOT)}", flush=True)
-            jobs = [job for job in jobs if build_of.get(job[0]) != build]
+    def report(name, ok, seconds, cpu, log):
+        if ok:
+            passed.append(name)
+            verdict = "PASS"
+        elif name in known:
+            known_failed.append(name)
+            verdict = "FAIL (known issue)"
+        else:
+            failed.append(name)
+            verdict = "FAIL"
+        print(f"{verdict:18s} {name:32s} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}", flush=True)
+
+    # each top-level simulator is built once, beside the other tests, and its cases start when
+    # it is built; when it does not build, every case on it fails without a rebuild
+    builds = sorted({build_of[name] for name, _ in jobs if name.startswith("top/")})
+    waiting = {build: [job for job in jobs if build_of.get(job[0]) == build] for build in builds}
+    ready = [(f"build/{build}", ["make", "-s", f"top_build_{build}"]) for build in builds]
+    ready += [job for job in jobs if job[0] not in build_of]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        futures = [pool.submit(run, name, cmd, log_dir) for name, cmd in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, cpu, log = future.result()
-            if ok:
-                passed.append(name)
-                verdict = "PASS"
-            elif name in known:
-                known_failed.append(name)
-                verdict = "FAIL (known issue)"
-            else:
-                failed.append(name)
-                verdict = "FAIL"
-            print(f"{verdict:18s} {name:32s} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}",
-                  flush=True)
+        running = set()
+        while ready or running:
+            while ready and len(running) < args.j:
+                name, cmd = ready.pop(0)
+                running.add(pool.submit(run, name, cmd, log_dir))
+            done, running = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name, ok, seconds, cpu, log = future.result()
+                if not name.startswith("build/"):
+                    report(name, ok, seconds, cpu, log)
+                    continue
+                build = name.split("/", 1)[1]
+                print(f"{'BUILT' if ok else 'NOT BUILT':18s} {'top build ' + build:32s} {seconds:7.1f} s "
+                      f"{cpu:7.1f} s cpu  {log.relative_to(ROOT)}", flush=True)
+                # the random-traffic cases are the longest, so they start first to keep the tail short
+                if ok:
+                    cases = waiting[build]
+                    ready = ([job for job in cases if job[0].startswith("top/random")] + ready
+                             + [job for job in cases if not job[0].startswith("top/random")])
+                else:
+                    for case, _ in waiting[build]:
+                        report(case, False, 0.0, 0.0, log)
 
     for name in known_failed:
         print(f"known failing: {name}: {known[name]}")

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import os
 import re
+import shutil
 import sys
+import tempfile
 import traceback
 
 import numpy as np
@@ -444,40 +446,53 @@ def read_case(path):
     return rows
 
 
+# every directed case is written once and read by each check below
+_written = {}
+_folder = tempfile.mkdtemp(prefix="mh_selftest_")
+
+
+def written_cases():
+    import mkcase
+    if not _written:
+        cases = {}
+        for name, function in mkcase.CASES.items():
+            path = os.path.join(_folder, name)
+            builder = function(1)
+            builder.write(path)
+            cases[name] = (builder, path)
+        _written.update(cases)
+    return _written
+
+
 @check
 def case_files_follow_the_contract():
     import mkcase
-    import tempfile
-    with tempfile.TemporaryDirectory() as folder:
-        for name, function in mkcase.CASES.items():
-            path = os.path.join(folder, name)
-            builder = function(1)
-            builder.write(path)
-            rows = read_case(path)
-            for row in rows("actions.txt"):
-                assert all(field.isdigit() for field in row[:3]), (name, row)
-                if row[3] == "W":
-                    assert len(row) == 7 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
-                    int(row[5], 16), int(row[6], 16)
-                elif row[3] == "B":
-                    assert len(row) == 6 and int(row[4], 16) < int(row[5], 16), (name, row)
-                else:
-                    assert row[3] == "P" and len(row) == 5 and row[4].isdigit(), (name, row)
-            for row in rows("params.txt"):
-                assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "DRAM_LATENCY_MAX", "BACKPRESSURE",
-                                  "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE", "CPL_LOG2",
-                                  "RESET_AT_CYCLE", "RESET_WHEN_BUSY", "CASE_NOTE"), (name, row)
-            for row in rows("expect.txt"):
-                if int(row[0]) not in (rx.OK, rx.CRC_FAIL):
-                    assert int(row[5]) == 0, (name, row)
-                if int(row[0]) == mkcase.NO_COMPLETION:
-                    assert "RESET_AT_CYCLE" in builder.params, (name, row)
-            markers = [int(row[1], 16) & 1 for row in rows("carrier0.txt")]
-            plan = builder.carriers[0]
-            wanted = len(plan.grids) + 1 - len(plan.lost_markers)
-            assert sum(markers) == wanted, (name, sum(markers), wanted)
-            for index in plan.lost_markers:
-                assert markers[index * air.SUBFRAME_SAMPLES] == 0, name
+    for name, (builder, path) in written_cases().items():
+        rows = read_case(path)
+        for row in rows("actions.txt"):
+            assert all(field.isdigit() for field in row[:3]), (name, row)
+            if row[3] == "W":
+                assert len(row) == 7 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
+                int(row[5], 16), int(row[6], 16)
+            elif row[3] == "B":
+                assert len(row) == 6 and int(row[4], 16) < int(row[5], 16), (name, row)
+            else:
+                assert row[3] == "P" and len(row) == 5 and row[4].isdigit(), (name, row)
+        for row in rows("params.txt"):
+            assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "DRAM_LATENCY_MAX", "BACKPRESSURE",
+                              "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE", "CPL_LOG2",
+                              "RESET_AT_CYCLE", "RESET_WHEN_BUSY", "CASE_NOTE"), (name, row)
+        for row in rows("expect.txt"):
+            if int(row[0]) not in (rx.OK, rx.CRC_FAIL):
+                assert int(row[5]) == 0, (name, row)
+            if int(row[0]) == mkcase.NO_COMPLETION:
+                assert "RESET_AT_CYCLE" in builder.params, (name, row)
+        markers = [int(row[1], 16) & 1 for row in rows("carrier0.txt")]
+        plan = builder.carriers[0]
+        wanted = len(plan.grids) + 1 - len(plan.lost_markers)
+        assert sum(markers) == wanted, (name, sum(markers), wanted)
+        for index in plan.lost_markers:
+            assert markers[index * air.SUBFRAME_SAMPLES] == 0, name
 
 
 @check
@@ -499,7 +514,6 @@ def killed_job_flags():
 @check
 def cases_expect_their_outcomes():
     import mkcase
-    import tempfile
     wanted = {
         "qpsk_k40": [0],
         "qpsk_small": [0],
@@ -566,23 +580,20 @@ def cases_expect_their_outcomes():
         "crc_zero_word": [0x04, 0x04, 0x04],
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
-    with tempfile.TemporaryDirectory() as folder:
-        for name, function in mkcase.CASES.items():
-            path = os.path.join(folder, name)
-            function(1).write(path)
-            names = set(os.listdir(path))
-            assert {"setup.txt", "descs.txt", "expect.txt", "params.txt", "carrier0.txt"} <= names
-            with open(os.path.join(path, "expect.txt")) as handle:
-                lines = [line.split() for line in handle]
-            with open(os.path.join(path, "descs.txt")) as handle:
-                assert len(handle.readlines()) == len(lines)
-            assert [int(line[0]) for line in lines] == wanted[name], name
-            if name in wanted_flags:
-                assert [int(line[2], 16) for line in lines] == wanted_flags[name], name
-            for index, line in enumerate(lines):
-                if int(line[5]):
-                    with open(os.path.join(path, "out%d.txt" % index)) as handle:
-                        assert len(handle.readlines()) == int(line[5])
+    for name, (_, path) in written_cases().items():
+        names = set(os.listdir(path))
+        assert {"setup.txt", "descs.txt", "expect.txt", "params.txt", "carrier0.txt"} <= names
+        with open(os.path.join(path, "expect.txt")) as handle:
+            lines = [line.split() for line in handle]
+        with open(os.path.join(path, "descs.txt")) as handle:
+            assert len(handle.readlines()) == len(lines)
+        assert [int(line[0]) for line in lines] == wanted[name], name
+        if name in wanted_flags:
+            assert [int(line[2], 16) for line in lines] == wanted_flags[name], name
+        for index, line in enumerate(lines):
+            if int(line[5]):
+                with open(os.path.join(path, "out%d.txt" % index)) as handle:
+                    assert len(handle.readlines()) == int(line[5])
 
 
 def main():
@@ -597,6 +608,7 @@ def main():
         else:
             passed += 1
             print("pass %s" % function.__name__)
+    shutil.rmtree(_folder, ignore_errors=True)
     print("%d passed, %d failed" % (passed, failed))
     sys.exit(1 if failed or not passed else 0)
 
