@@ -7,9 +7,10 @@ BUILD := build
 VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
-# a unit test spends most of its time in the C++ compiler and runs for seconds, so its model is
-# compiled without optimization; the top-level simulator keeps -O1 for its long runs
-UNIT_CFLAGS ?= -CFLAGS -O0
+# most unit tests spend nearly all their time in the C++ compiler, so their models are compiled
+# without optimization; the units listed here simulate for seconds and keep -O1, as does the top level
+UNIT_OPTIMIZED := enc idft ingress rrec tdec
+UNIT_CFLAGS = $(if $(filter $(T),$(UNIT_OPTIMIZED)),,-CFLAGS -O0)
 
 .PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth formal pnr
 
