@@ -125,7 +125,9 @@ def main():
                              + [job for job in cases if not job[0].startswith("top/random")])
                 else:
                     for case, _ in waiting[build]:
-                        report(case, False, 0.0, 0.0, log)
+                        failed.append(case)
+                        print(f"{'FAIL':18s} {case:32s} {0.0:7.1f} s {0.0:7.1f} s cpu  {log.relative_to(ROOT)}",
+                              flush=True)
 
     for name in known_failed:
         print(f"known failing: {name}: {known[name]}")
