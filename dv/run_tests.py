@@ -118,11 +118,11 @@ def main():
                 build = name.split("/", 1)[1]
                 print(f"{'BUILT' if ok else 'NOT BUILT':18s} {'top build ' + build:32s} {seconds:7.1f} s "
                       f"{cpu:7.1f} s cpu  {log.relative_to(ROOT)}", flush=True)
-                # the random-traffic cases are the longest, so they start first to keep the tail short
+                # the random-traffic cases and the testbench self-test are the longest, so they start
+                # first to keep the tail short
                 if ok:
-                    cases = waiting[build]
-                    ready = ([job for job in cases if job[0].startswith("top/random")] + ready
-                             + [job for job in cases if not job[0].startswith("top/random")])
+                    long = [job for job in waiting[build] if job[0].startswith(("top/random", "top/testbench"))]
+                    ready = long + ready + [job for job in waiting[build] if job not in long]
                 else:
                     for case, _ in waiting[build]:
                         failed.append(case)

@@ -94,3 +94,16 @@ top_selftest: $(TOP_BIN)
 	  then echo "selftest fault $$number: failed on '$$reason' as it must"; \
 	  else echo "selftest fault $$number: NOT caught ('$$reason')"; status=1; fi; \
 	done; exit $$status
+
+# further seeds of the random traffic, outside CI, side by side with make -j: make seeds SEEDS="7 8"
+SEEDS ?= 7 8 9 10 11 12
+ENC_SEEDS ?= 3 4
+SEED_TESTS = $(addprefix random_,$(SEEDS)) $(addprefix random_enc_,$(ENC_SEEDS))
+
+.PHONY: seeds
+
+seeds: $(addprefix seed-,$(SEED_TESTS))
+
+seed-%: $(TOP_BIN)
+	@if $(MAKE) --no-print-directory top T=$* NAME=$* > $(TOP_BUILD)/$*.log 2>&1; then echo "$*: passed"; \
+	else echo "$*: FAILED ($(TOP_BUILD)/$*.log)"; exit 1; fi
