@@ -8,7 +8,8 @@ VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
 # most unit tests spend nearly all their time in the C++ compiler, so their models are compiled
-# without optimization; the units listed here simulate for seconds and keep -O1, as does the top level
+# without optimization; the units listed here simulate for seconds, again for each of their mutant
+# rows, and keep -O1, as does the top level
 UNIT_OPTIMIZED := enc idft ingress rrec tdec
 UNIT_CFLAGS = $(if $(filter $(T),$(UNIT_OPTIMIZED)),,-CFLAGS -O0)
 
