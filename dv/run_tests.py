@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import subprocess
 import sys
@@ -37,12 +38,20 @@ def known_failures():
     return names
 
 
-def run(name, cmd, log_dir):
+def timed(cmd, log):
+    """(passed, wall seconds, processor seconds) of a command and every process it waited for."""
     start = time.time()
-    log = log_dir / (name.replace("/", "_") + ".log")
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return name, result.returncode == 0, time.time() - start, log
+        process = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode == 0, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+def run(name, cmd, log_dir):
+    log = log_dir / (name.replace("/", "_") + ".log")
+    ok, wall, cpu = timed(cmd, log)
+    return name, ok, wall, cpu, log
 
 
 def main():
@@ -75,34 +84,50 @@ def main():
     known = known_failures()
     passed, failed, known_failed = [], [], []
 
-    # each top-level simulator is built once before the cases run; when one does not
-    # build, every top-level test on it fails here rather than rebuild in parallel
-    for build in sorted({build_of[name] for name, _ in jobs if name.startswith("top/")}):
-        build_log = log_dir / f"top_build_{build}.log"
-        with open(build_log, "w") as handle:
-            built = subprocess.run(["make", "-s", f"top_build_{build}"], cwd=ROOT, stdout=handle,
-                                   stderr=subprocess.STDOUT).returncode == 0
-        if not built:
-            for name, _ in jobs:
-                if build_of.get(name) == build:
-                    failed.append(name)
-                    print(f"{'FAIL':18s} {name:32s} {0.0:7.1f} s  {build_log.relative_to(ROOT)}", flush=True)
-            jobs = [job for job in jobs if build_of.get(job[0]) != build]
+    def report(name, ok, seconds, cpu, log):
+        if ok:
+            passed.append(name)
+            verdict = "PASS"
+        elif name in known:
+            known_failed.append(name)
+            verdict = "FAIL (known issue)"
+        else:
+            failed.append(name)
+            verdict = "FAIL"
+        print(f"{verdict:18s} {name:32s} {seconds:7.1f} s {cpu:7.1f} s cpu  {log.relative_to(ROOT)}", flush=True)
+
+    # each top-level simulator is built once, beside the other tests, and its cases start when
+    # it is built; when it does not build, every case on it fails without a rebuild
+    builds = sorted({build_of[name] for name, _ in jobs if name.startswith("top/")})
+    waiting = {build: [job for job in jobs if build_of.get(job[0]) == build] for build in builds}
+    ready = [(f"build/{build}", ["make", "-s", f"top_build_{build}"]) for build in builds]
+    ready += [job for job in jobs if job[0] not in build_of]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        futures = [pool.submit(run, name, cmd, log_dir) for name, cmd in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, seconds, log = future.result()
-            if ok:
-                passed.append(name)
-                verdict = "PASS"
-            elif name in known:
-                known_failed.append(name)
-                verdict = "FAIL (known issue)"
-            else:
-                failed.append(name)
-                verdict = "FAIL"
-            print(f"{verdict:18s} {name:32s} {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+        running = set()
+        while ready or running:
+            while ready and len(running) < args.j:
+                name, cmd = ready.pop(0)
+                running.add(pool.submit(run, name, cmd, log_dir))
+            done, running = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name, ok, seconds, cpu, log = future.result()
+                if not name.startswith("build/"):
+                    report(name, ok, seconds, cpu, log)
+                    continue
+                build = name.split("/", 1)[1]
+                print(f"{'BUILT' if ok else 'NOT BUILT':18s} {'top build ' + build:32s} {seconds:7.1f} s "
+                      f"{cpu:7.1f} s cpu  {log.relative_to(ROOT)}", flush=True)
+                # the random-traffic cases and the testbench self-test are the longest, so they start
+                # first to keep the tail short
+                if ok:
+                    long = [job for job in waiting[build] if job[0].startswith(("top/random", "top/testbench"))]
+                    ready = long + ready + [job for job in waiting[build] if job not in long]
+                else:
+                    for case, _ in waiting[build]:
+                        failed.append(case)
+                        print(f"{'FAIL':18s} {case:32s} {0.0:7.1f} s {0.0:7.1f} s cpu  {log.relative_to(ROOT)}",
+                              flush=True)
 
     for name in known_failed:
         print(f"known failing: {name}: {known[name]}")
