@@ -103,9 +103,11 @@ The specification is `doc/interface.rst`, the design is described in
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy,
 Python 3 with NumPy and SciPy, rumur for the protocol models, Icarus Verilog
 for the reset check of a netlist, and the OpenROAD flow scripts with ASAP7 for
-synthesis and layout. `.ci/run` installs SciPy and rumur when they are missing
-and runs lint, elaboration, the tests, the formal proofs, the protocol models,
-the check of the RAM synthesis views and the mutants.
+synthesis and layout. `.ci/run` installs SciPy and rumur when they are missing.
+It runs lint, elaboration, the protocol models, the check of the RAM synthesis
+views and the formal proofs side by side, then `make test`, then `make
+mutants`. `JOBS` sets how many jobs run at once (all cores by default), and
+each step and each test prints its wall and processor seconds.
 
 | command | what it does |
 |---|---|
@@ -117,6 +119,7 @@ the check of the RAM synthesis views and the mutants.
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
 | `make mutants-eqy` | the equivalence proofs of the rows listed in `dv/mutants_equivalent.txt` |
 | `make coverage` | the tests of `make test` with line, branch and cover-point coverage, a report per RTL folder (`dv/cover/README.rst`, outside CI) |
+| `make seeds` | further random-traffic seeds outside CI (`SEEDS`, `ENC_SEEDS`), side by side with `make -j` |
 | `make unit T=<name>` | one unit test from `dv/unit/<name>` |
 | `make top T=<name>` | one top-level case from `dv/top/tests.txt` |
 | `make bler-model` | the floating-point decoder's BLER near its 10 % point |
