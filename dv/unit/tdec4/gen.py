@@ -56,23 +56,7 @@ def block_list():
         add(make("sweep%d" % k, k, es_n0, 100 + n, table=table))
 
     # error paths, each followed by a clean block
-    add(make("parity_input", 528, HIGH, 60, event="parity_input"))
-    add(make("after_parity", 528, HIGH, 61, c=2, cb=1))
-    add(make("parity_ext", 1008, HIGH, 62, early=0, event="parity_ext"))
-    add(make("parity_sys", 3136, HIGH, 75, early=0, event="parity_sys"))
-    add(make("after_parity_sys", 2240, HIGH, 76))
-    add(make("timeout", 1008, HIGH, 63, early=0, event="timeout", watchdog=500))
-    add(make("kill", 2240, HIGH, 64, early=0, event="kill", kill_delay=600))
-    add(make("after_kill", 104, HIGH, 65))
-    add(make("kill_load", 1008, HIGH, 66, event="kill_load"))
-    add(make("after_load", 528, HIGH, 67, c=2, cb=1))
-    add(make("long", 2240, -3.9, 68, early=0))
-    add(make("kill_wait", 528, HIGH, 69, early=0, event="kill_wait"))
-    add(make("after_wait", 40, HIGH, 70, filler=8))
-    add(make("before_restart", 3136, HIGH, 71, early=0))
-    add(make("restart", 1008, HIGH, 72, early=0, event="restart"))
-    add(make("restart_beat", 528, HIGH, 73, early=0, c=2, cb=1, event="restart"))
-    add(make("restart_zero", 40, HIGH, 74, early=0, filler=8, kind="zero", event="restart"))
+    gen.error_path_blocks(add, 3136, 2240, -3.9)
 
     # period at six iterations without early stop, back to back at full rate
     for n in range(3):
