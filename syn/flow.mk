@@ -10,8 +10,11 @@ GLUE_NETLIST := $(WHOLE)/glue.v
 .PHONY: synth-whole synth-glue gls gls-top gls-top-run
 
 # A unit netlist is made by the unit synthesis when it is missing. One synthesis runs at a time.
-$(abspath $(BUILD))/syn/%/results/asap7/%/base/1_2_yosys.v:
-	$(MAKE) -f syn/synth.mk UNIT=$*
+define unit_netlist_rule
+$(call unit_netlist,$(1)):
+	$$(MAKE) -f syn/synth.mk UNIT=$(1)
+endef
+$(foreach unit,$(MH_UNITS),$(eval $(call unit_netlist_rule,$(unit))))
 
 # Yosys keeps the parameters of a black box on its instance, which the Verilog reader of OpenSTA
 # does not take, so they are removed from the glue netlist. The units are linked with their
