@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C20 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C21 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros, the hold rule of the internal
 handshakes and the decoder below 16 engines) and from the closure of the
@@ -258,3 +258,8 @@ names the test or run that covers each case, or says that none does yet.
      - minor
      - Above two slots the assertion checks the specification's bound, with the hold-off cycles of the job's own hand-over counted as H. At two slots it keeps N + 4, which the kill-stage proof uses unchanged.
      - ``make formal`` (kill stage, two slots). No test produces a wait of 69 to 80 cycles, so the wider bound is argued, not exercised.
+   * - C21
+     - Whole-design timing before placement: the worst path of the design (+131 ps) and of mh_idft (+83 ps) ran from the ``i_eq`` input through the stage-0 room check into the slot epoch and live registers, 37 cells deep, with no margin left for wire delay.
+     - serious
+     - mh_idft takes its input into a two-entry register with a registered ready, so the room check starts from flip-flops. A kill drops the held elements of its slot, held elements count as busy, and the input latency grows by one cycle. The area was cut at the same time (per-group stage state, butterfly products by shifts where a stage's coefficients allow, no twiddle unit in the last stage, octant sine tables, arrival times as a one-bit delay line).
+     - ``make synth UNIT=mh_idft`` (+521 ps, 338,065 cells), ``make unit T=idft`` (including symbols cut short by kills), ``make top T=qpsk_small``, ``make top T=qam256_m75``, ``make top T=qpsk_full_band``
