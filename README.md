@@ -187,12 +187,19 @@ are not proved equivalent.
   netlists linked under the glue in OpenSTA, because a flat synthesis of
   `mh_bdm` does not finish. The netlist of mh_ctl used there predates the
   round-robin order of its completion builder.
-- Only `mh_bus` and `mh_crc` have routed layouts. mh_harq was being laid out
-  when this was written, and mh_ingress, mh_eq, mh_rrec and mh_regs are queued
-  behind it and not run. Units above about 60,000
-  cells (mh_fft, mh_chest, mh_idft, mh_demap, mh_tdec, mh_enc, mh_ctl) are not
-  laid out, because on this machine such a layout needs about 18 GB and well
-  over an hour of routing (`syn/README.rst`, Layout).
+- Only `mh_bus` and `mh_crc` have routed layouts, and that of `mh_crc`
+  predates its kill rule and its restarted table pass of this round. Every
+  unit now has its way to a layout in `syn/config.mk` (`syn/README.rst`,
+  Layout): mh_harq, mh_ingress, mh_eq, mh_rrec and mh_regs whole; mh_fft (two
+  of five stage pairs), mh_ctl (16 of 64 job slots), mh_demap (two of eight
+  LLR lanes), mh_enc (16-word turbo buffers) and mh_idft (no transform stage)
+  at reduced sizes; the six mh_idft stages and the three parts of mh_chest as
+  sub-modules. mh_tdec has no reduction in range and its sub-module layouts
+  are not set up. In this round mh_harq reached detailed routing, the first
+  run of mh_ingress was ended by the out-of-memory killer in detailed routing
+  at 14.4 GB and was started again, and the reduced mh_fft and mh_eq were
+  placed; detailed routing of units of 30,000 to 45,000 cells took up to
+  15 GB here, so only one ran at a time, and no other unit was started.
 - The synthesized netlist does not run a top-level test: the linked design of
   about 1.2 million cells would need about 25 GB and three hours to build in
   Verilator (`syn/README.rst`). `make gls-top` (one unit's netlist inside the
