@@ -216,9 +216,12 @@ are not proved equivalent.
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
   builder serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
-- Coverage stays outside CI: the instrumented run costs about 86 processor
-  minutes against 56 for `make test`, which would bring `.ci/run` to about 77
-  minutes on two cores, over the 75 allowed. Five lines and seven branches in
+- Coverage stays outside CI, although the requirements put it there. An
+  estimate from a subset gave 112 processor minutes for the instrumented run,
+  about 77 minutes of CI on two cores, over the 75 allowed; the full run then
+  took 86 processor minutes (without the two self-tests), which would put CI
+  near 65 minutes on two cores if `make coverage` replaced `make test`. That
+  swap has not been made or timed. Five lines and seven branches in
   mh_crc, mh_harq_comb, mh_tdec, mh_tdec_input and mh_idft are not reached by
   any test; each is listed with the stimulus that would reach it in
   `dv/cover/README.rst`, and some may be unreachable, which is not shown. One
