@@ -15,7 +15,7 @@ import sys
 RESET_CYCLES = 16
 SETTLE_CYCLES = 4
 CONTROL = re.compile(r"valid|ready|irq|cause|busy|idle|done|halt|init|kill|err|abort|"
-                     r"overrun|underrun|stat_|level|count|slots|queued|prod|cons|status|enable")
+                     r"overrun|underrun|stat_|level|count|slots|queued|prod|cons|status|enable|inject")
 
 
 def ports(netlist, unit):
