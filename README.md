@@ -178,7 +178,7 @@ taken while other builds shared the cores, so their run times say little.
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +618 ps with 20,258 cells after its kill rule (its worst path now ends at `o_bits_ready` through the killed bits) and mh_ctl +527 ps with 108,905 cells, both on this round's RTL; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +131 ps (mh_eq into mh_idft), no failing endpoint; 1,400,021 cells, 155,370 flip-flops, 479 macros, 630,199 µm²; 28 minutes and 4.9 GB in OpenSTA | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros; no DRC violation in either; other units not laid out (known issues) | `make pnr UNIT=<module>` |
-| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X unit tests pass on the netlists of mh_crc, mh_eq and mh_ingress in this round (mh_ctl, mh_bus, mh_harq and mh_rrec on earlier netlists); one top-level test each on the netlists of mh_crc, mh_harq, mh_bus, mh_rrec, mh_eq, mh_ingress and mh_regs, equal to the RTL run; reset from X passes on eleven netlists | `make gls UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
+| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on the netlists of mh_crc, mh_eq and mh_ingress in this round (mh_ctl, mh_bus, mh_harq and mh_rrec on earlier netlists); one top-level test each on the netlists of mh_crc, mh_harq, mh_bus, mh_rrec, mh_eq, mh_ingress and mh_regs, equal to the RTL run; reset from X passes on eleven netlists | `make gls UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
