@@ -266,6 +266,22 @@ are not proved equivalent.
   cycles after 120 symbols cut short, against the 1,200-cycle wait of an
   arrival that the architecture gives; the specification states no bound of
   its own for this hold.
+- The input register and the arrival delay line of the inverse DFT (design
+  review row C21) have had no review by anyone outside their design. The
+  delay line has no reset and its output is ignored for 1,200 cycles after
+  reset; no reset check from X has run on an mh_idft netlist.
+- `PARITY_INJECT`: a write of bit 8 to 0 does not cancel an injection that
+  mh_rrec or mh_tdec already holds, a re-arm written in the cycle of the
+  injected write is lost while bit 8 reads 1, and a change of the memory
+  field while armed does not move the injection. The specification covers
+  none of the three. It also calls the tables both "not reset" and "unknown
+  after reset", so `reg_reset` does not check that tables survive a reset.
+- `a_kill_bound` in mh_ctl checks the specification's 80-cycle kill bound at
+  64 slots, but no test produces a kill wait above 68 cycles.
+- `STAT_CB` is not compared with the model in the cases in which a job is
+  killed while it decodes or may end in two ways.
+- `mh_seg` used alone computes a wrong G' for 114 resource blocks or more,
+  because `gp_r` has 14 bits; `mh_ctl_admit` never sends more than 100.
 - The inverse DFT's twiddle unit gives the nearest value of the 2^-14 grid in
   57 % of phases (largest error 1.01 LSB, mean +0.24 LSB) because of its
   quarter-wave table at 2^-15 and the double rounding; the unit test bounds it.
