@@ -94,8 +94,8 @@ The specification is `doc/interface.rst`, the design is described in
   protocol models run in rumur.
 - 149 deliberate one-line faults across every unit, run as a mutant schema
   (each row behind its own run-time select in a copy of the design).
-- Layouts of `mh_bus` and `mh_crc` with the stock flow to routed designs that
-  meet timing at both corners.
+- Layouts of `mh_bus`, `mh_crc` and `mh_harq` with the stock flow to routed
+  designs that meet timing at both corners.
 - Gate-level runs on the unit netlists: a top-level test with the netlist of
   one unit in place of its RTL (`make gls-top`) for mh_crc, mh_harq, mh_bus,
   mh_rrec, mh_eq, mh_ingress and mh_regs, each equal to its RTL run; the unit
@@ -177,21 +177,21 @@ taken while other builds shared the cores, so their run times say little.
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit, on this revision's RTL (46 minutes and 86 processor minutes on a loaded machine, outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +618 ps with 20,258 cells after its kill rule (its worst path now ends at `o_bits_ready` through the killed bits) and mh_ctl +527 ps with 108,905 cells, both on this round's RTL; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +131 ps (mh_eq into mh_idft), no failing endpoint; 1,400,021 cells, 155,370 flip-flops, 479 macros, 630,199 µm²; 28 minutes and 4.9 GB in OpenSTA | `make synth-whole` |
-| Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros; no DRC violation in either; other units not laid out (known issues) | `make pnr UNIT=<module>` |
+| Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros (RTL before this round's kill rule); mh_harq met: setup +309.5 ps at WC, hold +9.8 ps at BC, 42,872 cells with 13 macros, 15.9 GB; no DRC violation in any; other units not laid out (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on the netlists of mh_crc, mh_eq and mh_ingress in this round (mh_ctl, mh_bus, mh_harq and mh_rrec on earlier netlists); one top-level test each on the netlists of mh_crc, mh_harq, mh_bus, mh_rrec, mh_eq, mh_ingress and mh_regs, equal to the RTL run; reset from X passes on eleven netlists | `make gls UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
 
 Release 1.0 is not claimed: the whole design is timed only before placement,
-only mh_bus and mh_crc have routed layouts, and three mutant rows that survive
+only mh_bus, mh_crc and mh_harq have routed layouts, and three mutant rows that survive
 are not proved equivalent.
 
 - The whole design is timed before placement only, from the fourteen unit
   netlists linked under the glue in OpenSTA, because a flat synthesis of
   `mh_bdm` does not finish. The netlist of mh_ctl used there predates the
   round-robin order of its completion builder.
-- Only `mh_bus` and `mh_crc` have routed layouts, and that of `mh_crc`
+- Only `mh_bus`, `mh_crc` and `mh_harq` have routed layouts, and that of `mh_crc`
   predates its kill rule and its restarted table pass of this round. Every
   unit now has its way to a layout in `syn/config.mk` (`syn/README.rst`,
   Layout): mh_harq, mh_ingress, mh_eq, mh_rrec and mh_regs whole; mh_fft (two
@@ -199,7 +199,7 @@ are not proved equivalent.
   LLR lanes), mh_enc (16-word turbo buffers) and mh_idft (no transform stage)
   at reduced sizes; the six mh_idft stages and the three parts of mh_chest as
   sub-modules. mh_tdec has no reduction in range and its sub-module layouts
-  are not set up. In this round mh_harq reached detailed routing, the first
+  are not set up. In this round mh_harq was routed and met timing, the first
   run of mh_ingress was ended by the out-of-memory killer in detailed routing
   at 14.4 GB and was started again, and the reduced mh_fft and mh_eq were
   placed; detailed routing of units of 30,000 to 45,000 cells took up to
