@@ -201,9 +201,10 @@ are not proved equivalent.
   sub-modules. mh_tdec has no reduction in range and its sub-module layouts
   are not set up. In this round mh_harq was routed and met timing, the first
   run of mh_ingress was ended by the out-of-memory killer in detailed routing
-  at 14.4 GB and was started again, and the reduced mh_fft and mh_eq were
-  placed; detailed routing of units of 30,000 to 45,000 cells took up to
-  15 GB here, so only one ran at a time, and no other unit was started.
+  at 14.4 GB, its second run and those of the reduced mh_fft and of mh_eq
+  were stopped before their detailed routing could finish, and no other unit
+  was started. Detailed routing of units of 30,000 to 45,000 cells took 15
+  to 17 GB and over two hours here, so only one runs at a time.
 - The synthesized netlist does not run a top-level test: the linked design of
   about 1.2 million cells would need about 25 GB and three hours to build in
   Verilator (`syn/README.rst`). `make gls-top` (one unit's netlist inside the
