@@ -254,11 +254,11 @@ are not proved equivalent.
   table, with the sequencer's seeded-window rule assumed (it is asserted in
   simulation, not proved). `scripts/mutants.py` has grown to
   about 1,600 lines, with its own expression parser for the mutant schema.
-- Random seeds beyond the ten of `make test` ran once each: random_7 to
-  random_17, random_enc_3 and random_enc_4 on the design with the seed 48 fix,
-  and random_18 to random_47, random_49, random_51 to random_55, random_enc_5
-  and random_enc_6 (38 seeds) on the design before it; all passed.
-  random_enc_7 to random_enc_9 were not run. Random traffic does not compare
+- Random seeds beyond the ten of `make test` ran once each. On this
+  revision's RTL random_7 to random_16 and random_enc_3 to random_enc_9 passed
+  (`make seeds`). Earlier, random_17 ran on the design with the seed 48 fix,
+  and random_18 to random_47, random_49 and random_51 to random_55 on the
+  design before it; all passed. Random traffic does not compare
   RETX for jobs aborted in flight, because the model does not know how far
   such a job got.
 - The inverse DFT holds every symbol for about 8,400 cycles whatever its size,
