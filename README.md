@@ -256,7 +256,8 @@ are not proved equivalent.
   about 1,600 lines, with its own expression parser for the mutant schema.
 - Random seeds beyond the ten of `make test` ran once each. On this
   revision's RTL random_7 to random_16 and random_enc_3 to random_enc_9 passed
-  (`make seeds`). Earlier, random_17 ran on the design with the seed 48 fix,
+  (each by `make top T=<seed> NAME=<seed>`, as `make seeds` runs them).
+  Earlier, random_17 ran on the design with the seed 48 fix,
   and random_18 to random_47, random_49 and random_51 to random_55 on the
   design before it; all passed. Random traffic does not compare
   RETX for jobs aborted in flight, because the model does not know how far
