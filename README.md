@@ -176,7 +176,7 @@ taken while other builds shared the cores, so their run times say little.
 | Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 129 caught by their test, 15 proved equivalent (4 with eqy, 7 with Yosys induction, 4 with SymbiYosys miters), 5 surviving: 2 waived (bus arbitration order) and 3 equivalent by reading but not proved, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit, on this revision's RTL (46 minutes and 86 processor minutes on a loaded machine, outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +618 ps with 20,258 cells after its kill rule (its worst path now ends at `o_bits_ready` through the killed bits) and mh_ctl +527 ps with 108,905 cells, both on this round's RTL; table in `syn/README.rst` | `make synth UNIT=<module>` |
-| Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +131 ps (mh_eq into mh_idft), no failing endpoint; 1,400,021 cells, 155,370 flip-flops, 479 macros, 630,199 µm²; 28 minutes and 4.9 GB in OpenSTA | `make synth-whole` |
+| Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_idft +1,249 ps, no failing endpoint; 1,336,677 cells, 154,236 flip-flops, 479 macros, 623,589 µm²; 33 minutes and 4.5 GB in OpenSTA (+131 ps into mh_idft before its input register) | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros (RTL before this round's kill rule); mh_harq met: setup +309.5 ps at WC, hold +9.8 ps at BC, 42,872 cells with 13 macros, 15.9 GB; no DRC violation in any; other units not laid out (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on the netlists of mh_crc, mh_eq and mh_ingress in this round (mh_ctl, mh_bus, mh_harq and mh_rrec on earlier netlists); one top-level test each on the netlists of mh_crc, mh_ctl, mh_harq, mh_bus, mh_rrec, mh_eq, mh_ingress and mh_regs, equal to the RTL run; reset from X passes on eleven netlists | `make gls UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME, other jobs kept off those cores) | at most 120 minutes, half an hour aimed at | 48 minutes: static checks and formal side by side 5.7, `make test` 27.6 (81 tests, 55 processor minutes), `make mutants` 14.2 (26 processor minutes) | `.ci/run` |
@@ -190,8 +190,7 @@ are not proved equivalent.
 
 - The whole design is timed before placement only, from the fourteen unit
   netlists linked under the glue in OpenSTA, because a flat synthesis of
-  `mh_bdm` does not finish. The netlist of mh_ctl used there predates the
-  round-robin order of its completion builder.
+  `mh_bdm` does not finish.
 - Only `mh_bus`, `mh_crc` and `mh_harq` have routed layouts, and that of `mh_crc`
   predates its kill rule and its restarted table pass of this round. Every
   unit now has its way to a layout in `syn/config.mk` (`syn/README.rst`,
