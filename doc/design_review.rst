@@ -262,4 +262,4 @@ names the test or run that covers each case, or says that none does yet.
      - Whole-design timing before placement: the worst path of the design (+131 ps) and of mh_idft (+83 ps) ran from the ``i_eq`` input through the stage-0 room check into the slot epoch and live registers, 37 cells deep, with no margin left for wire delay.
      - serious
      - mh_idft takes its input into a two-entry register with a registered ready, so the room check starts from flip-flops. A kill drops the held elements of its slot, held elements count as busy, and the input latency grows by one cycle. The area was cut at the same time (per-group stage state, butterfly products by shifts where a stage's coefficients allow, no twiddle unit in the last stage, octant sine tables, arrival times as a one-bit delay line).
-     - ``make synth UNIT=mh_idft`` (+521 ps, 338,065 cells), ``make unit T=idft`` (including symbols cut short by kills), ``make top T=qpsk_small``, ``make top T=qam256_m75``, ``make top T=qpsk_full_band``
+     - ``make synth UNIT=mh_idft`` (+521 ps, 338,065 cells), ``make synth-whole`` (+1,249 ps into mh_idft), ``make unit T=idft`` (including symbols cut short by kills), ``make top T=qpsk_small``, ``make top T=qam256_m75``, ``make top T=qpsk_full_band``
