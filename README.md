@@ -174,7 +174,7 @@ taken while other builds shared the cores, so their run times say little.
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
 | Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 129 caught by their test, 15 proved equivalent (4 with eqy, 7 with Yosys induction, 4 with SymbiYosys miters), 5 surviving: 2 waived (bus arbitration order) and 3 equivalent by reading but not proved, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
-| Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit, on this revision's RTL (46 minutes and 86 processor minutes on a loaded machine, outside CI) | `make coverage` |
+| Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit, on this revision's RTL (45.5 minutes and 89 processor minutes on two cores, outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +618 ps with 20,258 cells after its kill rule (its worst path now ends at `o_bits_ready` through the killed bits) and mh_ctl +527 ps with 108,905 cells, both on this round's RTL; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_idft +1,249 ps, no failing endpoint; 1,336,677 cells, 154,236 flip-flops, 479 macros, 623,589 µm²; 33 minutes and 4.5 GB in OpenSTA (+131 ps into mh_idft before its input register) | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros (RTL before this round's kill rule); mh_harq met: setup +309.5 ps at WC, hold +9.8 ps at BC, 42,872 cells with 13 macros, 15.9 GB; no DRC violation in any; other units not laid out (known issues) | `make pnr UNIT=<module>` |
@@ -226,12 +226,11 @@ are not proved equivalent.
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
   builder serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
-- Coverage stays outside CI, although the requirements put it there. An
-  estimate from a subset gave 112 processor minutes for the instrumented run,
-  about 77 minutes of CI on two cores, over the 75 allowed; the full run then
-  took 86 processor minutes (without the two self-tests), which would put CI
-  near 65 minutes on two cores if `make coverage` replaced `make test`. That
-  swap has not been made or timed. Five lines and seven branches in
+- Coverage stays outside CI, although the requirements put it there.
+  `make coverage` took 45.5 minutes on two cores, against 27.6 for `make
+  test`, so CI with it in place of `make test` would take about 66 minutes
+  there; the swap, which must keep the two self-tests and the closing line
+  of the test runner, has not been made or timed. Five lines and seven branches in
   mh_crc, mh_harq_comb, mh_tdec, mh_tdec_input and mh_idft are not reached by
   any test; each is listed with the stimulus that would reach it in
   `dv/cover/README.rst`, and some may be unreachable, which is not shown. One
