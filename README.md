@@ -179,7 +179,7 @@ taken while other builds shared the cores, so their run times say little.
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_idft +1,249 ps, no failing endpoint; 1,336,677 cells, 154,236 flip-flops, 479 macros, 623,589 µm²; 33 minutes and 4.5 GB in OpenSTA (+131 ps into mh_idft before its input register) | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros (RTL before this round's kill rule); mh_harq met: setup +309.5 ps at WC, hold +9.8 ps at BC, 42,872 cells with 13 macros, 15.9 GB; no DRC violation in any; other units not laid out (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on the netlists of mh_crc, mh_eq and mh_ingress in this round (mh_ctl, mh_bus, mh_harq and mh_rrec on earlier netlists); one top-level test each on the netlists of mh_crc, mh_ctl, mh_harq, mh_bus, mh_rrec, mh_eq, mh_ingress and mh_regs, equal to the RTL run; reset from X passes on eleven netlists | `make gls UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME, other jobs kept off those cores) | at most 120 minutes, half an hour aimed at | 48 minutes: static checks and formal side by side 5.7, `make test` 27.6 (81 tests, 55 processor minutes), `make mutants` 14.2 (26 processor minutes) | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME, other jobs kept off those cores) | at most 120 minutes, half an hour aimed at | 45 minutes (86 processor minutes): static checks and formal side by side 7.7, `make test` 26.2 (81 passed, 0 failed), `make mutants` 11.3; a run before it took 48 | `.ci/run` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
@@ -306,7 +306,7 @@ are not proved equivalent.
   the coincidence, because each `PARITY_INJECT` arm poisons the next staging
   write and neither those writes nor the drain show at the ports. Only the
   decoder unit test runs with `+ram_check_init`.
-- `.ci/run` takes about 48 minutes on two cores, within the 120-minute limit
-  of a CI run but above the half hour aimed at, and `make test` alone takes 28 minutes there. It has
+- `.ci/run` takes about 45 minutes on two cores, within the 120-minute limit
+  of a CI run but above the half hour aimed at, and `make test` alone takes 26 minutes there. It has
   not been timed on eight cores in this round (estimated at about 20 minutes
   from processor times).
