@@ -25,6 +25,14 @@ MH_REDUCE_mh_idft = STAGES=0
 # A sub-module laid out as its own design takes the parameters of its instance from
 # MH_PARAMS_<module>, in the same form. STAGE picks the stage of mh_idft laid out alone.
 MH_PARAMS_mh_idft_stage = $(if $(STAGE),STAGE=$(STAGE))
+# The decoder's sub-modules are laid out with fewer lanes than the 16-engine build. Every memory
+# keeps the depth of a 384-step segment and narrows with the lanes, and the sequencer keeps four
+# lanes for its bank conflict check.
+MH_PARAMS_mh_tdec_core = N_LANES=2 SEG_MAX=384 N_WIN_MAX=12 IN_DEPTH=96
+MH_PARAMS_mh_tdec_hard = N_LANES=1 SEG_MAX=384
+MH_PARAMS_mh_tdec_input = N_LANES=1 IN_DEPTH=96
+MH_PARAMS_mh_tdec_setup = N_LANES=16
+MH_PARAMS_mh_tdec_seq = N_LANES=4 SEG_MAX=384 N_WIN_MAX=12
 
 MH_REDUCE = $(if $(filter 1,$(MH_REDUCED)),$(MH_REDUCE_$(UNIT)))
 MH_REDUCE_DIR = $(WORK_HOME)/reduced
