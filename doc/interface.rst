@@ -145,8 +145,8 @@ removed with ``NCO_FREQ = round(df / 30.72e6 * 2^32) mod 2^32``.
 
 Ingress errors:
 
-* overrun: a sample arrives while the carrier's ring is full, or more than
-  30,720 samples arrive between two markers;
+* overrun: an FFT sample of a subframe window arrives while the carrier's
+  ring is full, or more than 30,720 samples arrive between two markers;
 * underrun: a marker arrives after fewer than 30,720 samples since the last
   marker, or no sample arrives for more than ``GAP`` cycles while the carrier
   is enabled.
@@ -307,7 +307,10 @@ holds:
 * the process is VALID with the same ``NDI`` and another ``TB_SIZE``.
 
 A descriptor whose process is owned by another job completes at once with
-PROCESS_BUSY and touches nothing.
+PROCESS_BUSY and touches nothing. Every rule above except the last is checked
+before the process is looked up, so a descriptor that breaks one of them
+completes ILLEGAL even when its process is owned. The last rule is checked
+only on a process that no job owns, so PROCESS_BUSY takes precedence over it.
 
 An encode descriptor is checked by the same rules except those on
 ``RB_START``, ``ZC_ROOT``, ``N_CS`` and the HARQ process, because an encode job
@@ -360,7 +363,8 @@ A completion is one 32-byte beat.
    * - 4
      - 23:16
      - ``MAX_ITER``
-     - largest number of full iterations of any code block
+     - largest iteration count of any code block, where an early stop after
+       the first half of an iteration counts that iteration
    * - 5
      - 15:0
      - ``NOISE_VAR``
@@ -748,7 +752,7 @@ own cycles of the end of its job when no write is answered with an error, plus
 H + K + N x R, the cycles with a full completion queue, the bus waits and the
 cycles in which the host holds the ring full. For N = 2 this gives 91 cycles.
 For N = 64 it gives 711 cycles (647 to the queue), subject to the order of
-service below.
+service below, which raises the kill stage to 80 cycles and the total to 723.
 
 Order of service at 64 slots
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -806,8 +810,9 @@ the proofs assume of the other units are shown as follows.
    * - R, process table release
      - 1 cycle
      - no test or proof. ``mh_harq_table`` holds off a release only while its
-       second pipeline stage holds an access or a mark arrives. Once a release
-       is accepted, the lock proof shows the entry unlocked within 3 cycles.
+       write stage holds an access or an error mark waits in its four-entry
+       queue. Once a release is accepted, the lock proof shows the entry
+       unlocked within 3 cycles.
    * - A, W and B, bus
      - none in the writer-step proof, which does not count bus waits
      - ``mh_bus`` is proved to return responses in the next cycle, but the
@@ -848,7 +853,9 @@ proved at four job slots (Formal proofs, section Results).
      - C
    * - ``HARQ_PROC``, ``SUBFRAME``
      - from the descriptor
-   * - ``FLAGS``, ``CB_CRC_OK``, ``MAX_ITER``, ``NOISE_VAR``, ``TIMING_OFFSET``
+   * - ``FLAGS``
+     - RETRIED only
+   * - ``CB_CRC_OK``, ``MAX_ITER``, ``NOISE_VAR``, ``TIMING_OFFSET``
      - 0
 
 The completion is written after every output write of the job has been
@@ -965,7 +972,9 @@ Decoded TB bits are written from ``OUT_ADDR`` as ``TB_SIZE/8`` bytes, TB bit
 ``8j`` in bit 7 of byte ``j``. Byte ``j`` sits in byte lane ``j mod 32`` of
 beat ``j/32``; the last beat has write strobes for the bytes written only. The
 TB CRC, code block CRCs and fillers are not written. The bytes are written
-whatever the CRC outcome, except for a job killed before its decode. An error
+whatever the CRC outcome. A job killed before its decode writes none, and a
+job killed later may leave written the bytes of the bursts issued before its
+kill. An error
 response to an output write ends the job as OUTPUT_ERROR once every write it
 has issued has been answered, and its process is invalidated as for any killed
 job, so a retransmission to it runs NEW.
@@ -1237,8 +1246,9 @@ carrier (0 to 3).
 The block size of index ``i`` is ``40 + 8i`` for ``i < 60``, ``528 + 16(i - 60)``
 for ``i < 92``, ``1056 + 32(i - 92)`` for ``i < 124`` and ``2112 + 64(i - 124)``
 otherwise. The CRC polynomial registers reset to the LTE polynomials and the
-start values to all ones; the other tables hold unknown values after reset and
-must be written before ``CTRL.ENABLE`` is set. Each ``QPP`` entry must make
+start values to all ones. The other tables hold unknown values after
+power-up, keep their contents through a reset and must be written before
+``CTRL.ENABLE`` is first set. Each ``QPP`` entry must make
 ``pi`` a permutation of 0 to ``K - 1`` that is contention-free at the number of
 engines used for that ``K`` (Decoder capacity). The outputs of a job that uses
 a table entry outside these rules are undefined.
@@ -1269,20 +1279,34 @@ Concurrent requests
   code block with fillers fail the decoder's early-stop check, so such a block
   runs to the iteration cap and its status follows the TB CRC of mh_crc.
 * A carrier's CP lengths and ``TOFF`` take effect at its next marker.
-  ``NCO_FREQ`` takes effect at the next symbol read from the ring, so the
-  symbol in progress keeps the old frequency. Clearing ``ENABLE`` stops the
+  Every symbol is derotated at the ``NCO_FREQ`` value of its first FFT
+  sample, so a write takes effect at the next symbol whose first FFT sample
+  arrives after it. The symbol in progress and the symbols waiting in the
+  ring keep their frequency, and the phase accumulates the new value from the
+  next sample on. Clearing ``ENABLE`` stops the
   lane at once and drops the partial symbol; symbols already complete in the
   ring still go to the FFT.
-* ``ABORT`` kills every job of the carrier that is in a slot at the time of
-  the write, each with ABORTED. A job whose deadline passed less than one
+* ``ABORT`` kills every job of the carrier that holds a slot in the cycle
+  after the write's ``BVALID`` is first asserted, each with ABORTED. A
+  descriptor admitted after that cycle is not affected, even when it was
+  fetched before the write. A job whose deadline passed less than one
   sweep of the slot table (N + 1 = 65 cycles, see Completion bound) before the
   write may complete LATE or ABORTED, because the deadline sweep registers a
   passed deadline up to that late. A job whose deadline passed earlier
   completes LATE.
 * A write of one to an ``IRQ_STATUS`` or ``CAR_STATUS`` bit in the cycle in
-  which its event sets it again leaves the bit set. A write to
-  ``PARITY_INJECT`` in the cycle in which the block clears ``ARM`` keeps the
-  written value.
+  which its event sets it again leaves the bit set.
+* ``DEC_CTRL`` and ``DEC_WATCHDOG`` are read by the decoder when it starts a
+  code block, so a write applies to the code blocks started after it.
+* A write that takes ``PARITY_INJECT`` bit 8 from 0 to 1 hands one injection
+  to the memory named in bits 1:0, which holds it until its next write. A
+  later write of bit 8 to 0 or of another memory neither cancels nor moves a
+  held injection, and bit 8 clears when any held injection is stored. A write
+  in the cycle in which the block clears bit 8 keeps the written value of bit
+  8 (the old value when byte 1 is not strobed), so bit 8 can read 1 with no
+  injection held until the host writes it to 0. A write of 1 while bit 8
+  reads 1 hands over nothing. The host therefore arms one injection at a time
+  and waits for bit 8 to clear before it writes the register again.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
   fetch. It must stay below ``2^(n+1)`` and at most the ring size ahead of
   ``DESC_CONS``. Other values are not checked and make the block read entries
@@ -1306,7 +1330,9 @@ Reset
 -----
 
 ``i_rst_n`` resets the whole block, the AXI4-Lite slave included. While it is
-low, every ready and valid output is low. After it rises, registers hold
+low, every ready output is low, and from the first clock edge of the reset on
+every valid output is low as well, because the master's valid outputs are
+registers. After it rises, registers hold
 their reset values and every job, slot and HARQ lock is gone. The block then
 clears the process table and the staging buffers, which takes about 2,100
 cycles, and sets ``STATUS.INIT_DONE``. Until then no descriptor is fetched and
@@ -1314,7 +1340,8 @@ no master request is issued, and a ``PROC_CMD`` write is dropped without
 setting ``PROC_STATUS.BUSY``, although register accesses are served from the
 first cycle after reset. Responses to master
 requests issued before the reset must not be returned by the memory after it.
-Tables are not reset.
+The ``RV_COL``, ``COLPERM``, ``SEED`` and ``QPP`` tables are not reset and keep
+their contents.
 
 Interrupts
 ----------
