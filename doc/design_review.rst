@@ -5,12 +5,14 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C21 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C24 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros, the hold rule of the internal
 handshakes and the decoder below 16 engines) and from the closure of the
 functional findings. C18 to C20 come from a check of the RTL against the
-specification's register, concurrency and completion-bound sections. The last column
+specification's register, concurrency and completion-bound sections, and C22
+to C24 from a check of every register, descriptor and completion field of the
+specification against the RTL and the register header. The last column
 names the test or run that covers each case, or says that none does yet.
 
 .. list-table::
@@ -182,7 +184,7 @@ names the test or run that covers each case, or says that none does yet.
      - The interface's coding table said that the TB CRC starts from zero, and a write of a polynomial or start value during a CRC had no stated outcome.
      - minor
      - The table names the start value registers, and the specification states the 32-cycle latency of such a write, the undefined result of a CRC in flight and the outcome of a polynomial without its ``D^0`` term.
-     - none: the wording of the interface specification (Air format, Registers and Concurrent requests) only; ``make top T=crc_zero_word`` and ``make unit T=crc`` run the start values
+     - ``make unit T=crc_engine`` (a CRC started 32 cycles after the last register write, row C19), ``make top T=crc_zero_word`` and ``make unit T=crc`` (start values). No test runs a polynomial without its ``D^0`` term, and the undefined result of a CRC in flight is not tested.
    * - C6
      - mh_rrec withdrew a block from its drain on its own staging parity error before the kill arrived, and mh_harq compensated with a header filter. A kill arriving with a block's first beat left mh_harq waiting for beats that never came.
      - serious
@@ -263,3 +265,18 @@ names the test or run that covers each case, or says that none does yet.
      - serious
      - mh_idft takes its input into a two-entry register with a registered ready, so the room check starts from flip-flops. A kill drops the held elements of its slot, held elements count as busy, and the input latency grows by one cycle. The area was cut at the same time (per-group stage state, butterfly products by shifts where a stage's coefficients allow, no twiddle unit in the last stage, octant sine tables, arrival times as a one-bit delay line).
      - ``make synth UNIT=mh_idft`` (+521 ps, 338,065 cells), ``make synth-whole`` (+1,249 ps into mh_idft), ``make unit T=idft`` (including symbols cut short by kills), ``make top T=qpsk_small``, ``make top T=qam256_m75``, ``make top T=qpsk_full_band``
+   * - C22
+     - An encode job whose completion write is answered with an error and repeated is written with RETRIED set, while the specification gave every ``FLAGS`` bit of an encode completion as 0, so a host that checks the field against the specification sees a fault.
+     - minor
+     - The specification now gives RETRIED only for an encode completion. The completion writer sets RETRIED for every kind of completion, which the decode rows of the table already stated.
+     - the testbench compares RETRIED with the error responses to the completion's own ring entry for every completion in every ``make top`` case. The random cases (``random_enc_1``, ``random_enc_2``) put write errors on one random completion entry, and whether one of them falls on an encode completion was not checked, so no test is known to exercise this case.
+   * - C23
+     - ``PARITY_INJECT`` written with bit 8 in the cycle in which an injected write clears it: the write wins, bit 8 reads 1, but no injection is handed over, because a new one starts only when bit 8 rises. A test that waits for bit 8 to clear then waits for ever. A write of bit 8 to 0, or of another memory, after arming neither cancels nor moves the injection that the memory already holds.
+     - minor
+     - None in the RTL, since the register only serves tests. The specification (Concurrent requests) now gives these outcomes and requires the host to arm one injection at a time and wait for bit 8 to clear before it writes the register again.
+     - none: no test writes ``PARITY_INJECT`` in the cycle of the injected write or while an injection is held
+   * - C24
+     - A descriptor that breaks an ILLEGAL rule on a process owned by another job, and a carrier abort written while a descriptor of that carrier is being admitted, had no stated outcome. The RTL checks every rule but the stored ``TB_SIZE`` before the process is looked up, and the abort kills only the jobs that hold a slot in the cycle after the write's ``BVALID`` is first asserted.
+     - minor
+     - The specification (Descriptor, Concurrent requests) now states both outcomes: ILLEGAL before PROCESS_BUSY, PROCESS_BUSY before the stored ``TB_SIZE`` rule, and a descriptor admitted after that cycle is not aborted.
+     - none: ``make top T=illegal`` posts its illegal descriptors on processes that no job owns, and ``make unit T=ctl`` aborts only admitted jobs
