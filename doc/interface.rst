@@ -1131,7 +1131,7 @@ carrier (0 to 3).
      - ``PROC_TB_SIZE``
      - RO
      - 0
-     - bits 17:0, ``TB_SIZE`` of the last read entry
+     - bits 17:0, ``TB_SIZE`` of the entry of the last process command
    * - 0x0070
      - ``DEC_CTRL``
      - RW
@@ -1298,6 +1298,12 @@ Concurrent requests
   which its event sets it again leaves the bit set.
 * ``DEC_CTRL`` and ``DEC_WATCHDOG`` are read by the decoder when it starts a
   code block, so a write applies to the code blocks started after it.
+* ``HARQ_BASE_LO``, ``HARQ_BASE_HI``, ``HARQ_STRIDE`` and ``HARQ_SIZE`` are
+  read by admission and again by ``mh_harq`` at the start of every code block,
+  so they are changed only while no decode job is in a slot. The stored
+  buffers do not move with them, and a retransmission after a change combines
+  with what the new address holds, so the host flushes every VALID process
+  when it moves the window.
 * A write that takes ``PARITY_INJECT`` bit 8 from 0 to 1 hands one injection
   to the memory named in bits 1:0, which holds it until its next write. A
   later write of bit 8 to 0 or of another memory neither cancels nor moves a
