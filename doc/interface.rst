@@ -1201,7 +1201,7 @@ carrier (0 to 3).
      - ``STAT_CB``
      - RO
      - 0
-     - code blocks whose decode ended with a CRC result, including those of a job killed later; a code block ended by a kill, the watchdog or a parity error is not counted
+     - code blocks whose last decoded beat left the decoder, including those of a job killed later; a code block whose decode or output was cut short by a kill, the watchdog or a parity error is not counted
    * - 0x0200
      - ``CRC_POLY_A``
      - RW
