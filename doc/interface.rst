@@ -77,8 +77,8 @@ aligned. The two upper ID bits name the requester (0 control, 1 HARQ, 2
 output, 3 encoder), so responses may return in any order between requesters.
 Within one requester, responses to one ID return in order. The order in which
 the requests of different requesters leave the master is not specified. The
-requests of one requester leave in the order in which it issued them, and write data
-follows the order of the write addresses.
+reads of one requester leave in the order in which it issued them, as do its
+writes, and write data follows the order of the write addresses.
 
 Build parameters and sizes
 --------------------------
