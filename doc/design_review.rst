@@ -213,7 +213,7 @@ names the test or run that covers each case, or says that none does yet.
    * - C11
      - With the legal table ``f1 = 385``, ``f2 = 384`` the bound ``M + 2W + 32`` per half-iteration holds only if the forward prologue window is read top-down, chasing the backward writes; ascending reads cost ``M + 3W + p``, 6,144 cycles per block.
      - minor
-     - Open in the text: the decoder section does not state the prologue's read order. The measured cycles with that table meet the bound.
+     - The prologue window is read top-down from offset ``M - 1``, as every window is. The architecture's decoder section states that each window is read top-down and that a half-iteration first reads the last window for the prologue. The measured cycles with that table meet the bound.
      - ``make unit T=tdec`` (5,583 cycles per block with that table, limit 6,134)
    * - C12
      - Random traffic, seed 14: a job of 1,665 bytes in three code blocks completes OK with every CRC passing, but its last two output beats differ from the model. mh_crc packs two TB bytes a cycle and writes one beat a cycle; when the first byte fills a beat and the second is the last TB byte, two beats complete together and the first is lost.
