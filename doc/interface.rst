@@ -1297,6 +1297,10 @@ Concurrent requests
   write may complete LATE or ABORTED, because the deadline sweep registers a
   passed deadline up to that late. A job whose deadline passed earlier
   completes LATE.
+* A read and a write of one register: a read whose address is taken in the
+  same cycle as the write's address and data, or earlier, returns the value
+  before the write, and a read taken in a later cycle returns the value after
+  it.
 * A write of one to an ``IRQ_STATUS`` or ``CAR_STATUS`` bit in the cycle in
   which its event sets it again leaves the bit set.
 * ``DEC_CTRL`` and ``DEC_WATCHDOG`` are read by the decoder when it starts a
