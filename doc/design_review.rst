@@ -276,7 +276,7 @@ names the test or run that covers each case, or says that none does yet.
      - None in the RTL, since the register only serves tests. The specification (Concurrent requests) now gives these outcomes and requires the host to arm one injection at a time and wait for bit 8 to clear before it writes the register again.
      - none: no test writes ``PARITY_INJECT`` in the cycle of the injected write or while an injection is held
    * - C24
-     - A descriptor that breaks an ILLEGAL rule on a process owned by another job, and a carrier abort written while a descriptor of that carrier is being admitted, had no stated outcome. The RTL checks every rule but the stored ``TB_SIZE`` before the process is looked up, and the abort kills only the jobs that hold a slot in the cycle after the write's ``BVALID`` is first asserted.
+     - A descriptor that breaks an ILLEGAL rule on a process owned by another job, a carrier abort written while a descriptor of that carrier is being admitted, and a register read taken in the same cycle as a write of that register had no stated outcome. The RTL checks every rule but the stored ``TB_SIZE`` before the process is looked up, and the abort kills only the jobs that hold a slot in the cycle after the write's ``BVALID`` is first asserted.
      - minor
-     - The specification (Descriptor, Concurrent requests) now states both outcomes: ILLEGAL before PROCESS_BUSY, PROCESS_BUSY before the stored ``TB_SIZE`` rule, and a descriptor admitted after that cycle is not aborted.
-     - none: ``make top T=illegal`` posts its illegal descriptors on processes that no job owns, and ``make unit T=ctl`` aborts only admitted jobs
+     - The specification (Descriptor, Concurrent requests) now states both outcomes: ILLEGAL before PROCESS_BUSY, PROCESS_BUSY before the stored ``TB_SIZE`` rule, a descriptor admitted after that cycle is not aborted, and a read taken with or before a write returns the old value.
+     - none: ``make top T=illegal`` posts its illegal descriptors on processes that no job owns, ``make unit T=ctl`` aborts only admitted jobs, and ``make unit T=regs`` does not take a read and a write in one cycle
