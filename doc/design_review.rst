@@ -269,7 +269,7 @@ names the test or run that covers each case, or says that none does yet.
      - An encode job whose completion write is answered with an error and repeated is written with RETRIED set, while the specification gave every ``FLAGS`` bit of an encode completion as 0, so a host that checks the field against the specification sees a fault.
      - minor
      - The specification now gives RETRIED only for an encode completion. The completion writer sets RETRIED for every kind of completion, which the decode rows of the table already stated.
-     - the testbench compares RETRIED with the error responses to the completion's own ring entry for every completion in every ``make top`` case. The random cases (``random_enc_1``, ``random_enc_2``) put write errors on one random completion entry, and whether one of them falls on an encode completion was not checked, so no test is known to exercise this case.
+     - ``make top T=random_enc_1`` (descriptor 14, an encode job, completes OK with RETRIED after an error response to its completion write); the testbench compares RETRIED with the error responses to the completion's own ring entry for every completion in every ``make top`` case
    * - C23
      - ``PARITY_INJECT`` written with bit 8 in the cycle in which an injected write clears it: the write wins, bit 8 reads 1, but no injection is handed over, because a new one starts only when bit 8 rises. A test that waits for bit 8 to clear then waits for ever. A write of bit 8 to 0, or of another memory, after arming neither cancels nor moves the injection that the memory already holds.
      - minor
