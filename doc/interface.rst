@@ -1029,7 +1029,7 @@ carrier (0 to 3).
      - ``STATUS``
      - RO
      - 0x00000004
-     - bit 0 ``INIT_DONE``, bit 1 ``CPL_HALTED``, bit 2 ``IDLE`` (no job in a slot, while completions may still wait in the completion queue and writer)
+     - bit 0 ``INIT_DONE``, bit 1 ``CPL_HALTED``, bit 2 ``IDLE`` (no job in a slot; descriptors in fetch or admission and completions not yet written do not count)
    * - 0x0010
      - ``IRQ_STATUS``
      - W1C
