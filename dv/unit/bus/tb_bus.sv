@@ -4,6 +4,19 @@ module tb_bus;
   localparam int N = N_REQUESTERS;
   localparam int MEM_WORDS = 8192;
   localparam int BURSTS_PER_REQ = 60;
+  localparam int PHASES = 3;
+  localparam int W_ORDER_DEPTH = 8;
+  localparam int AR_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3 + 2;
+  localparam int W_PAYLOAD_W = AXI_DATA_W + AXI_STRB_W + 1;
+  localparam int SEL_W = AXI_ID_W - REQ_ID_W;
+  localparam logic [2:0] BEAT_SIZE = 3'd5;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // per phase: bursts per requester and channel, longest idle gap between them (0 holds every
+  // request up), and whether the master port's backpressure changes every 64 cycles
+  localparam int PHASE_BURSTS[PHASES] = '{BURSTS_PER_REQ, 150, 100};
+  localparam int PHASE_GAP[PHASES] = '{1, 0, 5};
+  localparam bit PHASE_BURSTY[PHASES] = '{0, 1, 1};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -91,6 +104,11 @@ module tb_bus;
     return {8{addr[31:0] ^ 32'h5a5a0000}};
   endfunction
 
+  // written data differs from the memory's pattern and from phase to phase
+  function automatic logic [AXI_DATA_W-1:0] write_word(input logic [AXI_ADDR_W-1:0] addr, input int p);
+    return pattern(addr) ^ {AXI_DATA_W{1'b1}} ^ AXI_DATA_W'(p);
+  endfunction
+
   // every seventh burst answers slverr
   function automatic logic is_error(input logic [AXI_ADDR_W-1:0] addr);
     return ((addr >> 9) % 7) == 3;
@@ -112,15 +130,21 @@ module tb_bus;
   burst_t wq[$];
   int r_beat = 0;
 
-  always @(posedge clk) begin
-    arready <= ($urandom_range(99) >= 30);
-    awready <= ($urandom_range(99) >= 30);
-    wready <= ($urandom_range(99) >= 30);
-  end
+  int phase = 0;
+  int busy_percent = 30;
 
   always @(posedge clk) begin
-    if (arvalid && arready) rq.push_back('{arid, araddr, int'(arlen), cycle + $urandom_range(40, 5)});
-    if (awvalid && awready) wq.push_back('{awid, awaddr, int'(awlen), 0});
+    if (PHASE_BURSTY[phase] && cycle % 64 == 0) busy_percent <= $urandom_range(90);
+    arready <= ($urandom_range(99) >= busy_percent);
+    awready <= ($urandom_range(99) >= busy_percent);
+    wready <= ($urandom_range(99) >= busy_percent);
+  end
+
+  // the master's valid outputs are unknown until the first clock edge in reset, so nothing is
+  // taken while reset is low
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) rq.push_back('{arid, araddr, int'(arlen), cycle + $urandom_range(40, 5)});
+    if (rst_n && awvalid && awready) wq.push_back('{awid, awaddr, int'(awlen), 0});
   end
 
   initial begin
@@ -144,27 +168,32 @@ module tb_bus;
     end
   end
 
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic last;
+  } beat_t;
+  beat_t w_beats[$];
   int w_beat = 0;
   initial bvalid = 1'b0;
   logic [AXI_ID_W-1:0] b_pending[$];
   always @(posedge clk) begin
     if (!bvalid || bready) bvalid <= 1'b0;
-    if (wvalid && wready) begin
-      if (wq.size() == 0) begin
-        $display("TEST FAILED: w beat without an address");
+    if (rst_n && wvalid && wready) w_beats.push_back('{wdata, wlast});
+
+    // AXI4 lets write data arrive ahead of its address, so beats wait here for it
+    while (wq.size() > 0 && w_beats.size() > 0) begin
+      beat_t beat;
+      beat = w_beats.pop_front();
+      mem[(wq[0].addr>>5)+w_beat] <= beat.data;
+      if (beat.last != (w_beat == wq[0].len)) begin
+        $display("TEST FAILED: wlast at beat %0d of %0d", w_beat, wq[0].len);
         errors++;
-      end else begin
-        mem[(wq[0].addr>>5)+w_beat] <= wdata;
-        if (wlast != (w_beat == wq[0].len)) begin
-          $display("TEST FAILED: wlast at beat %0d of %0d", w_beat, wq[0].len);
-          errors++;
-        end
-        if (wlast) begin
-          b_pending.push_back(wq[0].id);
-          void'(wq.pop_front());
-          w_beat = 0;
-        end else w_beat++;
       end
+      if (beat.last) begin
+        b_pending.push_back(wq[0].id);
+        void'(wq.pop_front());
+        w_beat = 0;
+      end else w_beat++;
     end
     if ((!bvalid || bready) && b_pending.size() > 0 && $urandom_range(99) >= 40) begin
       bvalid <= 1'b1;
@@ -228,7 +257,7 @@ module tb_bus;
             aw_valid[q] <= 1'b0;
             for (int b = 0; b <= len; b++) begin
               w_valid[q] <= 1'b1;
-              w_data[q] <= pattern(addr + AXI_ADDR_W'(b * 32)) ^ {AXI_DATA_W{1'b1}};
+              w_data[q] <= write_word(addr + AXI_ADDR_W'(b * 32), 0);
               w_strb[q] <= '1;
               w_last[q] <= (b == len);
               do @(posedge clk); while (!w_ready[q]);
@@ -238,6 +267,85 @@ module tb_bus;
           end
         end
       join
+
+      // later phases: the address and data of writes go apart, so that a requester can hold
+      // its next address request while its earlier bursts still send data
+      for (int p = 1; p < PHASES; p++) begin
+        logic [AXI_ADDR_W-1:0] data_addr[$];
+        int data_len[$];
+        wait (phase == p);
+        fork
+          begin : held_reads
+            for (int k = 0; k < PHASE_BURSTS[p]; k++) begin
+              int len;
+              int gap;
+              logic [AXI_ADDR_W-1:0] addr;
+              len  = $urandom_range(15);
+              addr = base_rd + AXI_ADDR_W'((k % BURSTS_PER_REQ) * 512);
+              expect_len.push_back(len);
+              expect_addr.push_back(addr);
+              ar_valid[q] <= 1'b1;
+              ar_addr[q] <= addr;
+              ar_len[q] <= 8'(len);
+              ar_id[q] <= REQ_ID_W'(k);
+              do @(posedge clk); while (!ar_ready[q]);
+              gap = $urandom_range(PHASE_GAP[p]);
+              if (gap > 0) begin
+                ar_valid[q] <= 1'b0;
+                repeat (gap) @(posedge clk);
+              end
+            end
+            ar_valid[q] <= 1'b0;
+          end
+          begin : held_write_addresses
+            for (int k = 0; k < PHASE_BURSTS[p]; k++) begin
+              int len;
+              int gap;
+              logic [AXI_ADDR_W-1:0] addr;
+              len  = $urandom_range(15);
+              addr = base_wr + AXI_ADDR_W'((k % BURSTS_PER_REQ) * 512);
+              aw_valid[q] <= 1'b1;
+              aw_addr[q] <= addr;
+              aw_len[q] <= 8'(len);
+              aw_id[q] <= REQ_ID_W'(k);
+              do @(posedge clk); while (!aw_ready[q]);
+              data_len.push_back(len);
+              data_addr.push_back(addr);
+              gap = $urandom_range(PHASE_GAP[p]);
+              if (gap > 0) begin
+                aw_valid[q] <= 1'b0;
+                repeat (gap) @(posedge clk);
+              end
+            end
+            aw_valid[q] <= 1'b0;
+          end
+          begin : held_write_data
+            for (int k = 0; k < PHASE_BURSTS[p]; k++) begin
+              int len;
+              int gap;
+              logic [AXI_ADDR_W-1:0] addr;
+              while (data_len.size() == 0) @(posedge clk);
+              len  = data_len.pop_front();
+              addr = data_addr.pop_front();
+              for (int b = 0; b <= len; b++) begin
+                w_valid[q] <= 1'b1;
+                w_data[q] <= write_word(addr + AXI_ADDR_W'(b * 32), p);
+                w_strb[q] <= '1;
+                w_last[q] <= (b == len);
+                do @(posedge clk); while (!w_ready[q]);
+              end
+              gap = $urandom_range(PHASE_GAP[p]);
+              if (gap > 0) begin
+                w_valid[q] <= 1'b0;
+                w_last[q] <= 1'b0;
+                repeat (gap) @(posedge clk);
+              end
+            end
+            w_valid[q] <= 1'b0;
+            w_last[q] <= 1'b0;
+          end
+        join
+      end
     end
 
     always @(posedge clk) begin
@@ -272,35 +380,152 @@ module tb_bus;
     end
   end
 
+  // order of service and the AXI4 hold rule, checked at the ports
+  logic [N-1:0][AR_PAYLOAD_W-1:0] ar_expected;
+  logic [N-1:0][AR_PAYLOAD_W-1:0] aw_expected;
+  int w_open;
+
+  for (genvar q = 0; q < N; q++) begin : g_expected
+    assign ar_expected[q] = {SEL_W'(q), ar_id[q], ar_addr[q], ar_len[q], BEAT_SIZE, BURST_INCR};
+    assign aw_expected[q] = {SEL_W'(q), aw_id[q], aw_addr[q], aw_len[q], BEAT_SIZE, BURST_INCR};
+  end
+
+  // write bursts whose address was taken and whose last beat was not
+  always @(posedge clk) begin
+    if (!rst_n) w_open <= 0;
+    else w_open <= w_open + $countones(aw_valid & aw_ready) - $countones(w_valid & w_ready & w_last);
+  end
+
+  tb_bus_order #(
+      .N(N),
+      .PAYLOAD_W(AR_PAYLOAD_W),
+      .CHANNEL("ar")
+  ) u_ar_order (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_request(ar_valid),
+      .i_grant(ar_ready),
+      .i_request_payload(ar_expected),
+      .i_slot_free(!arvalid || arready),
+      .i_master_valid(arvalid),
+      .i_master_ready(arready),
+      .i_master_payload({arid, araddr, arlen, arsize, arburst})
+  );
+
+  tb_bus_order #(
+      .N(N),
+      .PAYLOAD_W(AR_PAYLOAD_W),
+      .CHANNEL("aw")
+  ) u_aw_order (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_request(aw_valid),
+      .i_grant(aw_ready),
+      .i_request_payload(aw_expected),
+      .i_slot_free((!awvalid || awready) && w_open < W_ORDER_DEPTH),
+      .i_master_valid(awvalid),
+      .i_master_ready(awready),
+      .i_master_payload({awid, awaddr, awlen, awsize, awburst})
+  );
+
+  tb_bus_hold #(
+      .PAYLOAD_W(AR_PAYLOAD_W),
+      .CHANNEL("ar")
+  ) u_ar_hold (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(arvalid),
+      .i_ready(arready),
+      .i_payload({arid, araddr, arlen, arsize, arburst})
+  );
+
+  tb_bus_hold #(
+      .PAYLOAD_W(AR_PAYLOAD_W),
+      .CHANNEL("aw")
+  ) u_aw_hold (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(awvalid),
+      .i_ready(awready),
+      .i_payload({awid, awaddr, awlen, awsize, awburst})
+  );
+
+  tb_bus_hold #(
+      .PAYLOAD_W(W_PAYLOAD_W),
+      .CHANNEL("w")
+  ) u_w_hold (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_valid(wvalid),
+      .i_ready(wready),
+      .i_payload({wdata, wstrb, wlast})
+  );
+
+  function automatic string list_of(input int values[N]);
+    string text = "";
+    for (int q = 0; q < N; q++) text = {text, $sformatf(" %0d", values[q])};
+    return text;
+  endfunction
+
   initial begin
     int all_done;
+    int target;
     for (int a = 0; a < MEM_WORDS; a++) mem[a] = pattern(AXI_ADDR_W'(a * 32));
     repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    for (int t = 0; t < 200000; t++) begin
-      @(posedge clk);
-      all_done = 1;
-      for (int q = 0; q < N; q++)
-        if (reads_done[q] != BURSTS_PER_REQ || writes_done[q] != BURSTS_PER_REQ) all_done = 0;
-      if (all_done) break;
+    rst_n  <= 1'b1;
+    target = 0;
+    for (int p = 0; p < PHASES; p++) begin
+      phase  = p;
+      target += PHASE_BURSTS[p];
+      for (int t = 0; t < 200000; t++) begin
+        @(posedge clk);
+        all_done = 1;
+        for (int q = 0; q < N; q++) if (reads_done[q] != target || writes_done[q] != target) all_done = 0;
+        if (all_done) break;
+      end
+      if (!all_done) begin
+        $display("TEST FAILED: watchdog, traffic of phase %0d incomplete", p);
+        for (int q = 0; q < N; q++)
+          $display("requester %0d: %0d reads %0d writes", q, reads_done[q], writes_done[q]);
+        errors++;
+        break;
+      end
+      $display("bus: phase %0d done at cycle %0d", p, cycle);
     end
-    if (!all_done) begin
-      $display("TEST FAILED: watchdog, traffic incomplete");
-      for (int q = 0; q < N; q++) $display("requester %0d: %0d reads %0d writes", q, reads_done[q], writes_done[q]);
+    if (w_beats.size() != 0) begin
+      $display("TEST FAILED: %0d write beats without an address", w_beats.size());
       errors++;
     end
-    // write data landed where it was addressed, in order
+    // write data of the last phase landed where it was addressed, in order
     for (int q = 0; q < N; q++)
       for (int k = 0; k < BURSTS_PER_REQ; k++) begin
         logic [AXI_ADDR_W-1:0] addr;
         addr = AXI_ADDR_W'(131072 + q * 32768 + k * 512);
-        if (mem[addr>>5] !== (pattern(addr) ^ {AXI_DATA_W{1'b1}})) begin
+        if (mem[addr>>5] !== write_word(addr, PHASES - 1)) begin
           $display("TEST FAILED: write of requester %0d burst %0d not in memory", q, k);
           errors++;
         end
       end
-    $display("bus: %0d reads and %0d writes per requester in %0d cycles", BURSTS_PER_REQ,
-             BURSTS_PER_REQ, cycle);
+    $display("bus: %0d reads and %0d writes per requester in %0d cycles", target, target, cycle);
+    $display("bus: ar grants%s, longest wait in other grants%s", list_of(u_ar_order.grants),
+             list_of(u_ar_order.longest_wait));
+    $display("bus: aw grants%s, longest wait in other grants%s", list_of(u_aw_order.grants),
+             list_of(u_aw_order.longest_wait));
+    $display("bus: master cycles with valid held for ready: ar %0d aw %0d w %0d", u_ar_hold.stalls,
+             u_aw_hold.stalls, u_w_hold.stalls);
+
+    // the held phase must reach the bound, and every hold check must have had a stall to check
+    for (int q = 0; q < N; q++)
+      if (u_ar_order.longest_wait[q] != N - 1 || u_aw_order.longest_wait[q] != N - 1) begin
+        $display("TEST FAILED: requester %0d never waited the full %0d grants", q, N - 1);
+        errors++;
+      end
+    if (u_ar_hold.stalls == 0 || u_aw_hold.stalls == 0 || u_w_hold.stalls == 0) begin
+      $display("TEST FAILED: a master channel was never held");
+      errors++;
+    end
+    errors += u_ar_order.errors + u_aw_order.errors + u_ar_hold.errors + u_aw_hold.errors +
+        u_w_hold.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
