@@ -77,6 +77,41 @@ aligned. The two upper ID bits name the requester (0 control, 1 HARQ, 2
 output, 3 encoder), so responses may return in any order between requesters.
 Within one requester, responses to one ID return in order.
 
+Master port arbitration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The four requesters are ``mh_ctl`` (0), ``mh_harq`` (1), ``mh_crc`` (2) and
+``mh_enc`` (3). ``mh_crc`` only writes, and ``mh_enc`` issues nothing in a
+build without the encoder. The read address and write address channels each
+have their own arbiter with its own state. An arbiter takes at most one burst
+request per cycle, and it takes one in every cycle in which a requester asks
+and the channel's address output is free (its ``VALID`` low or its ``READY``
+high). The write address arbiter also takes none while eight accepted write
+bursts still wait for their last data beat from their requesters.
+
+Each arbiter serves round-robin. It takes the first asking requester in the
+order that starts after the requester it took last and wraps from 3 to 0. A
+request that is offered and not taken leaves the order unchanged. After reset
+the order starts at requester 0, as if requester 3 had been taken last. A
+requester that holds its request is therefore taken before any other requester
+is taken twice on that channel, so it waits for at most three grants to
+others. Its wait in cycles also depends on how long the memory holds
+``READY`` low, which has no bound in this block.
+
+A request taken in one cycle is offered on the master port from the next, with
+the requester's number in the upper two ID bits, and the port carries the
+requests in the order they were taken. Once ``o_axi_arvalid``,
+``o_axi_awvalid`` or ``o_axi_wvalid`` is asserted, it stays asserted and its
+payload (ID, address, length, size and burst type, or data, strobes and last)
+stays unchanged up to and including the cycle in which the matching ready is
+high. Write data is taken from the requesters one burst at a time in the order
+of the accepted write addresses. As AXI4 allows, a data beat can reach the port
+before its burst's address has been accepted there.
+
+``make unit T=bus`` checks these rules at the ports of ``mh_bus`` against its
+own round-robin model, with every requester holding its requests and random
+backpressure on the master port.
+
 Build parameters and sizes
 --------------------------
 
@@ -810,8 +845,9 @@ the proofs assume of the other units are shown as follows.
        is accepted, the lock proof shows the entry unlocked within 3 cycles.
    * - A, W and B, bus
      - none in the writer-step proof, which does not count bus waits
-     - ``mh_bus`` is proved to return responses in the next cycle, but the
-       arbitration and the memory latency have no bound of their own.
+     - ``mh_bus`` is proved to return responses in the next cycle. Its
+       arbitration is bounded in grants (Master port arbitration), not in
+       cycles, and the memory latency has no bound of its own.
 
 The recovery figures of the top-level error cases (``make top``) show the whole
 chain, from each injected event to the completion, within the 4,000 cycles
