@@ -109,8 +109,9 @@ of the accepted write addresses. As AXI4 allows, a data beat can reach the port
 before its burst's address has been accepted there.
 
 ``make unit T=bus`` checks these rules at the ports of ``mh_bus`` against its
-own round-robin model, with every requester holding its requests and random
-backpressure on the master port.
+own round-robin model, with every requester holding its requests, random
+backpressure on the master port and a reset under that traffic, after which
+every requester asks in the first cycle.
 
 Build parameters and sizes
 --------------------------

@@ -4,7 +4,10 @@ module tb_bus;
   localparam int N = N_REQUESTERS;
   localparam int MEM_WORDS = 8192;
   localparam int BURSTS_PER_REQ = 60;
-  localparam int PHASES = 3;
+  localparam int PHASES = 5;
+  localparam int RESET_PHASE = 3;
+  localparam int RESET_AFTER = 1200;
+  localparam int RESET_CYCLES = 4;
   localparam int W_ORDER_DEPTH = 8;
   localparam int AR_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3 + 2;
   localparam int W_PAYLOAD_W = AXI_DATA_W + AXI_STRB_W + 1;
@@ -13,10 +16,12 @@ module tb_bus;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
   // per phase: bursts per requester and channel, longest idle gap between them (0 holds every
-  // request up), and whether the master port's backpressure changes every 64 cycles
-  localparam int PHASE_BURSTS[PHASES] = '{BURSTS_PER_REQ, 150, 100};
-  localparam int PHASE_GAP[PHASES] = '{1, 0, 5};
-  localparam bit PHASE_BURSTY[PHASES] = '{0, 1, 1};
+  // request up), and whether the master port's backpressure changes every 64 cycles; the reset
+  // phase is cut by a reset long before its bursts are done, and every requester asks in the
+  // first cycle after it
+  localparam int PHASE_BURSTS[PHASES] = '{BURSTS_PER_REQ, 150, 100, 1000, BURSTS_PER_REQ};
+  localparam int PHASE_GAP[PHASES] = '{1, 0, 5, 0, 0};
+  localparam bit PHASE_BURSTY[PHASES] = '{0, 1, 1, 1, 0};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -132,6 +137,7 @@ module tb_bus;
 
   int phase = 0;
   int busy_percent = 30;
+  logic stop = 1'b0;
 
   always @(posedge clk) begin
     if (PHASE_BURSTY[phase] && cycle % 64 == 0) busy_percent <= $urandom_range(90);
@@ -151,6 +157,15 @@ module tb_bus;
     rvalid = 1'b0;
     forever begin
       @(posedge clk);
+
+      // a reset drops every burst, so nothing from before it is returned after it
+      if (!rst_n) begin
+        rvalid <= 1'b0;
+        rq.delete();
+        r_beat = 0;
+        continue;
+      end
+
       // a beat stays on the bus until it is taken
       if (rvalid && !rready) continue;
       rvalid <= 1'b0;
@@ -177,7 +192,13 @@ module tb_bus;
   initial bvalid = 1'b0;
   logic [AXI_ID_W-1:0] b_pending[$];
   always @(posedge clk) begin
-    if (!bvalid || bready) bvalid <= 1'b0;
+    if (!rst_n) begin
+      wq.delete();
+      w_beats.delete();
+      b_pending.delete();
+      w_beat = 0;
+    end
+    if (!bvalid || bready || !rst_n) bvalid <= 1'b0;
     if (rst_n && wvalid && wready) w_beats.push_back('{wdata, wlast});
 
     // AXI4 lets write data arrive ahead of its address, so beats wait here for it
@@ -269,14 +290,16 @@ module tb_bus;
       join
 
       // later phases: the address and data of writes go apart, so that a requester can hold
-      // its next address request while its earlier bursts still send data
+      // its next address request while its earlier bursts still send data; a reset stops them
       for (int p = 1; p < PHASES; p++) begin
         logic [AXI_ADDR_W-1:0] data_addr[$];
         int data_len[$];
         wait (phase == p);
+        data_addr.delete();
+        data_len.delete();
         fork
           begin : held_reads
-            for (int k = 0; k < PHASE_BURSTS[p]; k++) begin
+            for (int k = 0; k < PHASE_BURSTS[p] && !stop; k++) begin
               int len;
               int gap;
               logic [AXI_ADDR_W-1:0] addr;
@@ -288,7 +311,8 @@ module tb_bus;
               ar_addr[q] <= addr;
               ar_len[q] <= 8'(len);
               ar_id[q] <= REQ_ID_W'(k);
-              do @(posedge clk); while (!ar_ready[q]);
+              do @(posedge clk); while (!ar_ready[q] && !stop);
+              if (stop) break;
               gap = $urandom_range(PHASE_GAP[p]);
               if (gap > 0) begin
                 ar_valid[q] <= 1'b0;
@@ -298,7 +322,7 @@ module tb_bus;
             ar_valid[q] <= 1'b0;
           end
           begin : held_write_addresses
-            for (int k = 0; k < PHASE_BURSTS[p]; k++) begin
+            for (int k = 0; k < PHASE_BURSTS[p] && !stop; k++) begin
               int len;
               int gap;
               logic [AXI_ADDR_W-1:0] addr;
@@ -308,7 +332,8 @@ module tb_bus;
               aw_addr[q] <= addr;
               aw_len[q] <= 8'(len);
               aw_id[q] <= REQ_ID_W'(k);
-              do @(posedge clk); while (!aw_ready[q]);
+              do @(posedge clk); while (!aw_ready[q] && !stop);
+              if (stop) break;
               data_len.push_back(len);
               data_addr.push_back(addr);
               gap = $urandom_range(PHASE_GAP[p]);
@@ -320,11 +345,12 @@ module tb_bus;
             aw_valid[q] <= 1'b0;
           end
           begin : held_write_data
-            for (int k = 0; k < PHASE_BURSTS[p]; k++) begin
+            for (int k = 0; k < PHASE_BURSTS[p] && !stop; k++) begin
               int len;
               int gap;
               logic [AXI_ADDR_W-1:0] addr;
-              while (data_len.size() == 0) @(posedge clk);
+              while (data_len.size() == 0 && !stop) @(posedge clk);
+              if (stop) break;
               len  = data_len.pop_front();
               addr = data_addr.pop_front();
               for (int b = 0; b <= len; b++) begin
@@ -332,7 +358,8 @@ module tb_bus;
                 w_data[q] <= write_word(addr + AXI_ADDR_W'(b * 32), p);
                 w_strb[q] <= '1;
                 w_last[q] <= (b == len);
-                do @(posedge clk); while (!w_ready[q]);
+                do @(posedge clk); while (!w_ready[q] && !stop);
+                if (stop) break;
               end
               gap = $urandom_range(PHASE_GAP[p]);
               if (gap > 0) begin
@@ -348,7 +375,14 @@ module tb_bus;
       end
     end
 
+    // reads lost to a reset are forgotten; the stop flag is needed too, because the first
+    // request after the reset is queued in the reset's last clock edge
     always @(posedge clk) begin
+      if (stop && !rst_n) begin
+        expect_len.delete();
+        expect_addr.delete();
+        beat = 0;
+      end
       if (rst_n && r_valid[q]) begin
 
         if (expect_addr.size() == 0) begin
@@ -461,6 +495,28 @@ module tb_bus;
       .i_payload({wdata, wstrb, wlast})
   );
 
+  // reset: master valids low from the first edge in reset, and after the reset under traffic
+  // every requester asks in the first cycle and requester 0 is taken on both channels
+  logic rst_n_q = 1'b1;
+  int first_cycles_checked = 0;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (!rst_n && !rst_n_q && (arvalid || awvalid || wvalid || r_valid != '0 || b_valid != '0)) begin
+      $display("TEST FAILED: valid output in reset: ar %0b aw %0b w %0b r %b b %b", arvalid, awvalid,
+               wvalid, r_valid, b_valid);
+      errors++;
+    end
+    if (rst_n && !rst_n_q && phase == RESET_PHASE + 1) begin
+      first_cycles_checked++;
+      if (ar_valid != '1 || aw_valid != '1 || ar_ready != N'(1) || aw_ready != N'(1)) begin
+        $display("TEST FAILED: first cycle after reset: ar %b taken %b, aw %b taken %b", ar_valid,
+                 ar_ready, aw_valid, aw_ready);
+        errors++;
+      end
+    end
+  end
+
   function automatic string list_of(input int values[N]);
     string text = "";
     for (int q = 0; q < N; q++) text = {text, $sformatf(" %0d", values[q])};
@@ -470,12 +526,35 @@ module tb_bus;
   initial begin
     int all_done;
     int target;
+    int completed = 0;
     for (int a = 0; a < MEM_WORDS; a++) mem[a] = pattern(AXI_ADDR_W'(a * 32));
     repeat (5) @(posedge clk);
     rst_n  <= 1'b1;
     target = 0;
     for (int p = 0; p < PHASES; p++) begin
-      phase  = p;
+      phase = p;
+
+      // reset under held traffic, then every requester asks in the first cycle after it
+      if (p == RESET_PHASE) begin
+        repeat (RESET_AFTER) @(posedge clk);
+        if (reads_done[0] >= target + PHASE_BURSTS[p]) begin
+          $display("TEST FAILED: the reset phase ended before its reset");
+          errors++;
+        end
+        stop = 1'b1;
+        rst_n <= 1'b0;
+        repeat (RESET_CYCLES) @(posedge clk);
+        for (int q = 0; q < N; q++) begin
+          reads_done[q]  = 0;
+          writes_done[q] = 0;
+        end
+        target = 0;
+        stop   = 1'b0;
+        rst_n <= 1'b1;
+        $display("bus: reset under traffic at cycle %0d", cycle);
+        continue;
+      end
+
       target += PHASE_BURSTS[p];
       for (int t = 0; t < 200000; t++) begin
         @(posedge clk);
@@ -490,6 +569,7 @@ module tb_bus;
         errors++;
         break;
       end
+      completed += PHASE_BURSTS[p];
       $display("bus: phase %0d done at cycle %0d", p, cycle);
     end
     if (w_beats.size() != 0) begin
@@ -506,7 +586,8 @@ module tb_bus;
           errors++;
         end
       end
-    $display("bus: %0d reads and %0d writes per requester in %0d cycles", target, target, cycle);
+    $display("bus: %0d reads and %0d writes per requester completed in %0d cycles", completed,
+             completed, cycle);
     $display("bus: ar grants%s, longest wait in other grants%s", list_of(u_ar_order.grants),
              list_of(u_ar_order.longest_wait));
     $display("bus: aw grants%s, longest wait in other grants%s", list_of(u_aw_order.grants),
@@ -520,6 +601,10 @@ module tb_bus;
         $display("TEST FAILED: requester %0d never waited the full %0d grants", q, N - 1);
         errors++;
       end
+    if (first_cycles_checked != 1) begin
+      $display("TEST FAILED: the first cycle after the reset under traffic was not checked");
+      errors++;
+    end
     if (u_ar_hold.stalls == 0 || u_aw_hold.stalls == 0 || u_w_hold.stalls == 0) begin
       $display("TEST FAILED: a master channel was never held");
       errors++;
