@@ -9,16 +9,14 @@ module tb_bus;
   localparam int RESET_AFTER = 1200;
   localparam int RESET_CYCLES = 4;
   localparam int W_ORDER_DEPTH = 8;
-  localparam int AR_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3 + 2;
+  localparam int ADDR_PAYLOAD_W = AXI_ID_W + AXI_ADDR_W + 8 + 3 + 2;
   localparam int W_PAYLOAD_W = AXI_DATA_W + AXI_STRB_W + 1;
   localparam int SEL_W = AXI_ID_W - REQ_ID_W;
   localparam logic [2:0] BEAT_SIZE = 3'd5;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  // per phase: bursts per requester and channel, longest idle gap between them (0 holds every
-  // request up), and whether the master port's backpressure changes every 64 cycles; the reset
-  // phase is cut by a reset long before its bursts are done, and every requester asks in the
-  // first cycle after it
+  // per phase: bursts per requester and channel, longest gap between requests (0 holds them
+  // up) and whether the backpressure changes every 64 cycles; a reset cuts phase 3 short
   localparam int PHASE_BURSTS[PHASES] = '{BURSTS_PER_REQ, 150, 100, 1000, BURSTS_PER_REQ};
   localparam int PHASE_GAP[PHASES] = '{1, 0, 5, 0, 0};
   localparam bit PHASE_BURSTY[PHASES] = '{0, 1, 1, 1, 0};
@@ -415,8 +413,8 @@ module tb_bus;
   end
 
   // order of service and the AXI4 hold rule, checked at the ports
-  logic [N-1:0][AR_PAYLOAD_W-1:0] ar_expected;
-  logic [N-1:0][AR_PAYLOAD_W-1:0] aw_expected;
+  logic [N-1:0][ADDR_PAYLOAD_W-1:0] ar_expected;
+  logic [N-1:0][ADDR_PAYLOAD_W-1:0] aw_expected;
   int w_open;
 
   for (genvar q = 0; q < N; q++) begin : g_expected
@@ -432,7 +430,7 @@ module tb_bus;
 
   tb_bus_order #(
       .N(N),
-      .PAYLOAD_W(AR_PAYLOAD_W),
+      .PAYLOAD_W(ADDR_PAYLOAD_W),
       .CHANNEL("ar")
   ) u_ar_order (
       .i_clk(clk),
@@ -448,7 +446,7 @@ module tb_bus;
 
   tb_bus_order #(
       .N(N),
-      .PAYLOAD_W(AR_PAYLOAD_W),
+      .PAYLOAD_W(ADDR_PAYLOAD_W),
       .CHANNEL("aw")
   ) u_aw_order (
       .i_clk(clk),
@@ -463,7 +461,7 @@ module tb_bus;
   );
 
   tb_bus_hold #(
-      .PAYLOAD_W(AR_PAYLOAD_W),
+      .PAYLOAD_W(ADDR_PAYLOAD_W),
       .CHANNEL("ar")
   ) u_ar_hold (
       .i_clk(clk),
@@ -474,7 +472,7 @@ module tb_bus;
   );
 
   tb_bus_hold #(
-      .PAYLOAD_W(AR_PAYLOAD_W),
+      .PAYLOAD_W(ADDR_PAYLOAD_W),
       .CHANNEL("aw")
   ) u_aw_hold (
       .i_clk(clk),
