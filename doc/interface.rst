@@ -75,8 +75,8 @@ Every master burst has ``awsize``/``arsize`` of 5 (32 bytes), INCR type, at
 most 16 beats and never crosses a 4 KB boundary. Every address is 32-byte
 aligned. The two upper ID bits name the requester (0 control, 1 HARQ, 2
 output, 3 encoder), so responses may return in any order between requesters.
-Within one requester, responses to one ID return in order. The order in which
-the requests of different requesters leave the master is not specified. The
+Within one requester, responses to one ID return in order. The requests of
+different requesters leave the master in the arbitration order below. The
 reads of one requester leave in the order in which it issued them, as do its
 writes, and write data follows the order of the write addresses.
 
