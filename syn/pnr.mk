@@ -7,6 +7,8 @@ export TMPDIR := /tmp
 MH_REDUCED ?= 1
 MH_REDUCE := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
   UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) MH_REDUCED=$(MH_REDUCED) print-MH_REDUCE | sed -n 's/^MH_REDUCE: //p')
+MH_PARAMS := $(shell $(MAKE) -s --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
+  UNIT=$(UNIT) MH_ROOT=$(MH_ROOT) STAGE=$(STAGE) print-MH_PARAMS_$(UNIT) | sed -n 's/^MH_PARAMS_$(UNIT): //p')
 WORK := $(MH_ROOT)/build/pnr/$(UNIT)$(if $(MH_REDUCE),_reduced)$(if $(STAGE),_$(STAGE))
 
 ORFS := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(MH_ROOT)/syn/config.mk \
@@ -28,7 +30,7 @@ pnr:
 pnr-report:
 	rm -f $(WORK)/reports/asap7/$(UNIT)/base/6_corners.rpt
 	$(ORFS) run RUN_SCRIPT=$(MH_ROOT)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners > /dev/null
-	python3 $(MH_ROOT)/syn/pnr_report.py $(WORK) $(UNIT) $(MH_REDUCE)
+	MH_PARAMS='$(MH_PARAMS)' python3 $(MH_ROOT)/syn/pnr_report.py $(WORK) $(UNIT) $(MH_REDUCE)
 
 pnr-clean:
 	rm -rf $(WORK)

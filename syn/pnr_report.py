@@ -11,6 +11,7 @@ line it cannot read, and with status 2 when the layout misses its sign-off rule 
 router DRC violation or a negative setup or hold slack).
 """
 import json
+import os
 import re
 import sys
 from pathlib import Path
@@ -178,6 +179,8 @@ def summarize(work, unit, reductions):
     seconds, peak_kb, steps = read_steps(logs)
 
     lines = [f"unit {unit}", build]
+    if os.environ.get("MH_PARAMS", "").strip():
+        lines.append("parameters " + " ".join(os.environ["MH_PARAMS"].split()))
     misses = []
     # setup at the slow corner and hold at the fast one first, then the other two
     for check, corner in (("setup", SETUP_CORNER), ("hold", HOLD_CORNER),
