@@ -273,12 +273,19 @@ are not proved equivalent.
   review row C21) have had no review by anyone outside their design. The
   delay line has no reset and its output is ignored for 1,200 cycles after
   reset; no reset check from X has run on an mh_idft netlist.
-- `PARITY_INJECT`: a write of bit 8 to 0 does not cancel an injection that
-  mh_rrec or mh_tdec already holds, a re-arm written in the cycle of the
-  injected write is lost while bit 8 reads 1, and a change of the memory
-  field while armed does not move the injection. The specification covers
-  none of the three. It also calls the tables both "not reset" and "unknown
-  after reset", so `reg_reset` does not check that tables survive a reset.
+- `PARITY_INJECT`: a re-arm written in the cycle of the injected write leaves
+  bit 8 reading 1 with no injection held, and a write of bit 8 to 0 or of
+  another memory neither cancels nor moves a held injection. The
+  specification states these outcomes (Concurrent requests, design review
+  row C23), and no test writes the register in those cycles. `reg_reset`
+  does not check that the tables survive a reset; `make unit T=regs` checks
+  one `SEED` entry across one.
+- Design review row C24: the precedence of ILLEGAL over PROCESS_BUSY, the
+  cycle in which a carrier abort applies, and a register read and write taken
+  in one cycle are specified but exercised by no test.
+- The master port's valid outputs are registers with the synchronous reset,
+  so they go low at the first clock edge of reset rather than when `i_rst_n`
+  falls (`doc/interface.rst`, Reset).
 - `a_kill_bound` in mh_ctl checks the specification's 80-cycle kill bound at
   64 slots, but no test produces a kill wait above 68 cycles.
 - `STAT_CB` is not compared with the model in the cases in which a job is
