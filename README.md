@@ -47,6 +47,10 @@ The specification is `doc/interface.rst`, the design is described in
   symbol leaves its stage buffers at the latency of the largest size.
 - Every internal valid/ready handshake holds valid and data until ready or
   until the job's kill, checked by an assertion on each one in `mh_bdm`.
+- The master port serves its four requesters round-robin on each address
+  channel, so a waiting requester is passed by at most three other grants,
+  and holds every payload until its ready (`make unit T=bus`, longest wait 3
+  under saturation with random backpressure and a reset under traffic).
 - Descriptor validation with each ILLEGAL kind rejected before it takes a slot
   or a process, PROCESS_BUSY, HARQ NEW, RETX and DISABLED modes, host flush,
   disable and enable, also on a process owned by a waiting job.
