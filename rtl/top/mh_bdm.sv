@@ -886,6 +886,15 @@ module mh_bdm
   a_kill_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_valid |-> !$isunknown(kill_slot));
 
+  // killed state of a slot, which mh_crc reads in place of kill marks on its queued writes
+  a_kill_marks_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_valid |-> killed[kill_slot]);
+
+  for (genvar s = 0; s < N_JOB_SLOTS; s++) begin : g_killed_held
+    a_killed_held_while_crc_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) killed[s] && busy_crc[s] |=> killed[s]);
+  end
+
   // valid and data held until ready, unless the job's kill ends the transfer
   property p_hold(valid, ready, data, ended);
     @(posedge i_clk) disable iff (!i_rst_n) valid && !ready && !ended |=> valid && $stable(
