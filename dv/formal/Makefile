@@ -13,11 +13,11 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken ctl_release_broken ctl_cpl_step ctl_write_broken sim sim_bus sim_harq_table \
-  sim_ctl_cpl_step lint clean
+  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken sim \
+  sim_bus sim_harq_table sim_ctl_cpl_step lint clean
 
 all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_cpl_step ctl_write_broken ctl_enc ctl_lock \
-  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken
+  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -48,6 +48,9 @@ ctl_lock: $(LOCK_PKG)
 
 ctl_bound: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby sweep pick finish release
+
+ctl_killed: $(LOCK_PKG)
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_killed mh_ctl_killed.sby prove
 
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
 # counterexample (sby status FAIL, return code 2); a pass, an error or an undecided run stops make
@@ -93,6 +96,21 @@ ctl_release_broken: $(LOCK_PKG)
 	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_release_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
 	grep -q "failed assertion .*mh_ctl_bound_formal.sv:$$(grep -n 'assert (p_release_bound)' mh_ctl_bound_formal.sv | cut -d: -f1)\." \
 	  $(BROKEN)/release/mh_ctl_bound_release_bmc/logfile.txt
+
+# a killed job finishes while a unit still holds it, so a new job can clear the kill under mh_crc
+ctl_killed_broken: $(LOCK_PKG)
+	@mkdir -p $(BROKEN)/killed
+	sed 's/& ~cmpl_r & ~i_busy & ~busy_r & ~lock;/\& ~cmpl_r \& ~lock;/' \
+	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/killed/mh_ctl.sv
+	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/killed/mh_ctl.sv
+	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl\.sv$$#$(BROKEN)/killed/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
+	  -e 's#^mh_ctl_\(.*\)_formal.sv#$(CURDIR)/mh_ctl_\1_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
+	  mh_ctl_killed.sby > $(BROKEN)/killed/mh_ctl_killed_broken.sby
+	grep -q 'broken/killed/mh_ctl.sv' $(BROKEN)/killed/mh_ctl_killed_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/killed/mh_ctl_killed $(BROKEN)/killed/mh_ctl_killed_broken.sby bmc; \
+	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_killed_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+	grep -q "failed assertion .*mh_ctl_killed_formal.sv:$$(grep -n 'assert (p_killed_held)' mh_ctl_killed_formal.sv | cut -d: -f1)\." \
+	  $(BROKEN)/killed/mh_ctl_killed_bmc/logfile.txt
 
 # the writer never issues a completion again after an error response
 ctl_write_broken:
