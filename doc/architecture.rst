@@ -608,6 +608,15 @@ completion. Up to four completion writes are outstanding, each to its own
 ring entry, so a carrier abort with 64 waiting jobs still completes each
 within 4,000 cycles at 120 cycles of memory latency.
 
+Besides the kill event, mh_ctl gives every unit the killed state of each slot
+(``o_killed``). A slot is shown killed from the cycle its kill goes out until
+a new job is admitted into it, and mh_ctl admits a new job only after the
+slot's busy bits have cleared. A unit that never starts to show a killed slot
+busy, as mh_crc does, therefore sees the killed state held for as long as it
+holds work of the killed job, and can read that state in place of a mark on
+its queued work. mh_crc reads it for the write bursts it has issued and
+withholds the result of a killed slot when the last write response returns.
+
 .. list-table::
    :header-rows: 1
 
