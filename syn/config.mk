@@ -104,9 +104,11 @@ export ADDER_MAP_FILE =
 # The die of mh_bus is set by its 2,565 pins rather than its cells. At 40% its edge has room for
 # 1,648 pins two tracks apart, so the unit is placed at 12%. At 40% the core of mh_harq is
 # 167 um high, less than its fakeram7_2048x39 (171 um), so it is placed at 35%.
+# mh_tdec_hard laid out alone has 4,377 pins, which need a die edge of 105 um, so it is placed at 17%.
 MH_UTILIZATION = $(or $(MH_UTILIZATION_$(UNIT)),40)
 MH_UTILIZATION_mh_bus = 12
 MH_UTILIZATION_mh_harq = 35
+MH_UTILIZATION_mh_tdec_hard = 17
 export CORE_UTILIZATION ?= $(MH_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON = 0.20
