@@ -5,14 +5,15 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C24 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C25 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros, the hold rule of the internal
 handshakes and the decoder below 16 engines) and from the closure of the
 functional findings. C18 to C20 come from a check of the RTL against the
 specification's register, concurrency and completion-bound sections, and C22
 to C24 from a check of every register, descriptor and completion field of the
-specification against the RTL and the register header. The last column
+specification against the RTL and the register header, and C25 from a monitor
+of the kill cases. The last column
 names the test or run that covers each case, or says that none does yet.
 
 .. list-table::
@@ -280,3 +281,8 @@ names the test or run that covers each case, or says that none does yet.
      - minor
      - The specification (Descriptor, Concurrent requests) now states the outcomes: ILLEGAL before PROCESS_BUSY, PROCESS_BUSY before the stored ``TB_SIZE`` rule, a descriptor admitted after that cycle is not aborted, and a read taken with or before a write returns the old value.
      - none: ``make top T=illegal`` posts its illegal descriptors on processes that no job owns, ``make unit T=ctl`` aborts only admitted jobs, and ``make unit T=regs`` does not take a read and a write in one cycle
+   * - C25
+     - While the decoder loads a block's setup (one cycle), its busy output showed the slot of the previous block instead of the new one, so a slot that had been killed and freed could read busy for one more cycle. Only the finish of a killed job is delayed, and the new block's slot is shown busy by the input buffer that holds it.
+     - minor
+     - The busy bit is taken from the block's slot that the kill check also uses.
+     - no test observes the cycle; found by a monitor of the kill cases of the top level (``make top T=abort_writeback`` and six others); ``make unit T=tdec``, ``T=tdec_seq`` and the kill cases ran after the fix

@@ -422,7 +422,7 @@ module mh_tdec
 
   always_comb begin
     o_busy = input_busy;
-    if (state_r != S_IDLE) o_busy[hdr_r.slot] = 1'b1;
+    if (state_r != S_IDLE) o_busy[blk_slot] = 1'b1;
     if (out_active_r) o_busy[out_hdr_r.slot] = 1'b1;
   end
 
