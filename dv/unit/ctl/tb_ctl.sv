@@ -456,6 +456,7 @@ module tb_ctl;
   endfunction
 
   int seg_delay = 0;
+  int seg_latency = 30;
   logic [17:0] seg_req_tb;
   int seg_req_qm;
   int seg_req_m;
@@ -472,9 +473,17 @@ module tb_ctl;
         seg_req_tb = seg_tb_size;
         seg_req_qm = 2 + 2 * int'(seg_modulation);
         seg_req_m  = int'(seg_num_rb);
-        seg_delay  = 30;
+        seg_delay  = seg_latency;
         seg_calls++;
         seg_ready <= 1'b0;
+
+        // a latency of 0 answers in the cycle after the request
+        if (seg_latency == 0) begin
+          logic legal;
+          seg <= segment(int'(seg_req_tb), seg_req_qm, seg_req_m, legal);
+          seg_legal <= legal;
+          seg_rsp_valid <= 1'b1;
+        end
       end else if (seg_delay > 1) begin
         seg_delay--;
       end else if (seg_delay == 1) begin
@@ -908,6 +917,20 @@ module tb_ctl;
     end
   end
 
+  // every kill from kill_watch_from on, and the first of each slot
+  int first_kill[64];
+  int kill_log[$];
+  int acquire_log[$];
+  int kill_watch_from = -1;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && kill_watch_from >= 0 && acq_valid && acq_ready) acquire_log.push_back(cycle);
+    if (i_rst_n && kill_watch_from >= 0 && kill_valid) begin
+      kill_log.push_back(cycle);
+      if (first_kill[kill_slot] < kill_watch_from) first_kill[kill_slot] = cycle;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // host: descriptor posting and completion consumption
 
@@ -1259,6 +1282,7 @@ module tb_ctl;
     test_handshake_stalls();
     test_event_collisions();
     test_offer_withdraw();
+    test_kill_wait();
 
     check_statistics();
     $display("job field checks %0d, statistics checked after %0d tests, killed bits set %0d",
@@ -2205,6 +2229,91 @@ module tb_ctl;
     $display("  kill against the take: %0d taken first, %0d withdrawn", n_taken, n_withdrawn);
     if (n_taken == 0 || n_withdrawn == 0) fail("the sweep did not reach both outcomes");
     run_cycles = 100;
+  endtask
+
+  // 64 waiting jobs aborted at once while freed low slots are refilled with jobs whose subframe
+  // is already stale, so that each refill's kill goes out ahead of the high slots still waiting;
+  // the kill wait counts from the request, two cycles after the cycle in which i_car_abort is high
+  task automatic test_kill_wait();
+    int abort_cycle;
+    int request_cycle;
+    int worst;
+    int worst_slot;
+    int ahead;
+    int refills;
+    int spacing;
+    int bound;
+    $display("[%0d] kill wait with refills into lower slots", cycle);
+    reset_dut(7, 7);
+    mem_latency = 1;
+    seg_latency = 0;
+    newest_sf[0] <= 10'd100;
+    newest_sf_valid[0] <= 1'b1;
+    for (int j = 0; j < 64; j++) post(good(2100 + j, 1, 70, far_deadline()), ST_ABORTED);
+    for (int t = 0; t < 40000 && slots_used != 7'd64; t++) @(posedge i_clk);
+    if (slots_used != 7'd64) fail("64 slots not filled");
+
+    // two subframes behind carrier 0's newest, so each is LATE as soon as it is admitted
+    refills = 24;
+    for (int j = 0; j < refills; j++) post(good(2200 + j, 0, 98, far_deadline()), ST_LATE);
+    repeat (100) @(posedge i_clk);
+    if (acquires != 64) fail("a descriptor admitted without a free slot");
+
+    for (int s = 0; s < 64; s++) first_kill[s] = -1;
+    kill_log.delete();
+    acquire_log.delete();
+    @(negedge i_clk);
+    abort_cycle = cycle;
+    kill_watch_from = cycle;
+    car_abort[1] = 1'b1;
+    @(negedge i_clk);
+    car_abort[1]  = 1'b0;
+    request_cycle = abort_cycle + 2;
+    wait_completed(64 + refills, 8000);
+    kill_watch_from = -1;
+
+    worst = -1;
+    worst_slot = -1;
+    for (int s = 0; s < 64; s++) begin
+      if (first_kill[s] < 0) fail($sformatf("slot %0d never killed after the abort", s));
+      else if (first_kill[s] - request_cycle > worst) begin
+        worst = first_kill[s] - request_cycle;
+        worst_slot = s;
+      end
+    end
+
+    // kills of refilled slots sent while the slowest request waited
+    ahead = 0;
+    if (worst_slot >= 0) begin
+      foreach (kill_log[k]) if (kill_log[k] < first_kill[worst_slot]) ahead++;
+      for (int s = 0; s < 64; s++) begin
+        if (first_kill[s] >= 0 && first_kill[s] < first_kill[worst_slot]) ahead--;
+      end
+    end
+    spacing = 0;
+    for (int k = 1; k < acquire_log.size(); k++) begin
+      if (spacing == 0 || acquire_log[k] - acquire_log[k-1] < spacing)
+        spacing = acquire_log[k] - acquire_log[k-1];
+    end
+
+    // the specification's bound at 64 slots: T <= N + 4 + ceil(T / 7) with no hand-over
+    bound = 80;
+    $display("  kill wait: slot 0 %0d cycles, slot %0d %0d cycles (N + 4 = 68, bound %0d)",
+             first_kill[0] - request_cycle, worst_slot, worst, bound);
+    $display("  %0d kills of refilled slots sent ahead of slot %0d, %0d refills admitted", ahead,
+             worst_slot, acquires - 64);
+    if (acquire_log.size() > 0) begin
+      $display("  first refill acquired %0d cycles after the request, refills at least %0d apart",
+               acquire_log[0] - request_cycle, spacing);
+    end
+    if (worst > bound) fail($sformatf("kill wait %0d above the bound of %0d", worst, bound));
+    if (worst <= 68) fail($sformatf("kill wait %0d does not pass N + 4 = 68", worst));
+    if (kills_seen != 64 + refills) begin
+      fail($sformatf("%0d kills for %0d jobs", kills_seen, 64 + refills));
+    end
+    newest_sf_valid[0] <= 1'b0;
+    mem_latency = 20;
+    seg_latency = 30;
   endtask
 
 endmodule
