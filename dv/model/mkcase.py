@@ -90,6 +90,7 @@ class CaseBuilder:
         self.check_status = False
         self.check_estimates = False
         self.stat_cb = 0
+        self.stat_cb_open = 0
         self.stat_killed_before = 0
         self.stat_open = False
         self.irq = 0
@@ -274,11 +275,13 @@ class CaseBuilder:
         """Outcome of the job's own transmission without stored values, for checking a case."""
         return rx.decode_soft(entry.desc, self.receive(entry), self.config).status
 
-    def kill(self, entry, status, in_flight=False, combined=None):
+    def kill(self, entry, status, in_flight=False, combined=None, counted=0):
         """A job ended before its decode, or in flight: no output, process invalidated.
 
         combined is the number of code blocks that a RETX job combined before the kill, None
-        when the case does not know it."""
+        when the case does not know it. counted is the number of its code blocks whose decode
+        ended with a CRC result before the kill, which STAT_CB counts, None when the case does
+        not know it, or a (low, high) pair when it knows bounds."""
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
@@ -289,8 +292,11 @@ class CaseBuilder:
             self.harq_areas(entry)
         entry.flags_mask, flags = killed_flags(entry.mode, entry.flags, in_flight, combined)
         entry.expect = (status, entry.flags_mask, flags, num_cb, 0, 0)
-        if in_flight:
-            self.stat_open = True
+        low, high = (0, num_cb) if counted is None else (
+            counted if isinstance(counted, tuple) else (counted, counted))
+        if self.stat_cb is not None:
+            self.stat_cb += low
+        self.stat_cb_open += high - low
 
     def lose(self, entry):
         """A job caught by a reset: no completion, process table cleared by the reset."""
@@ -303,6 +309,7 @@ class CaseBuilder:
         """A reset of the block: the process table and the statistics counters are cleared."""
         self.table.reset()
         self.stat_cb = 0
+        self.stat_cb_open = 0
         self.stat_open = False
         self.stat_killed_before = sum(1 for entry in self.entries
                                       if entry.expect is not None and entry.expect[0] in KILL_STATUSES)
@@ -334,26 +341,30 @@ class CaseBuilder:
         killed = sum(1 for entry in self.entries if entry.expect[0] in KILL_STATUSES)
         killed -= self.stat_killed_before
         if not self.check_status:
-            # the counters alone, where no job may end in two ways and no code block is
-            # decoded by a job that is killed or lost; STAT_CB only where every decode job
-            # that ends with a CRC result was decoded here, which a random case does itself
-            if any(entry.alternative is not None for entry in self.entries):
-                return lines
-            lines.append("stat STAT_KILLED %d" % killed)
+            # the counters alone: STAT_KILLED where no job may end in two ways, STAT_CB where
+            # no job was lost and every decode job that ends with a CRC result was decoded here
+            if not any(entry.alternative is not None for entry in self.entries):
+                lines.append("stat STAT_KILLED %d" % killed)
             counted = all(entry.decoded for entry in self.entries
                           if entry.desc.opcode != rx.OP_ENCODE
                           and entry.expect[0] in (rx.OK, rx.CRC_FAIL))
             if self.stat_cb is not None and not self.stat_open and counted:
-                lines.append("stat STAT_CB %d" % self.stat_cb)
+                lines.append(self.stat_cb_line())
             return lines
         lines.append("stat STAT_KILLED %d" % killed)
         if self.stat_cb is not None:
-            lines.append("stat STAT_CB %d" % self.stat_cb)
+            lines.append(self.stat_cb_line())
         lines.append("irq %x %x" % (IRQ_CHECKED, self.irq & IRQ_CHECKED))
         for carrier, plan in sorted(self.carriers.items()):
             if not plan.lost_markers:
                 lines.append("car_status %d 1 0" % carrier)
         return lines
+
+    def stat_cb_line(self):
+        """STAT_CB, or its range where the case does not know how far a killed job got."""
+        if self.stat_cb_open:
+            return "stat STAT_CB %d %d" % (self.stat_cb, self.stat_cb + self.stat_cb_open)
+        return "stat STAT_CB %d" % self.stat_cb
 
     # files
 
@@ -1174,7 +1185,7 @@ def case_abort_writeback(seed, fault=True):
         return b
     b.action_pause(pause, after_cpl=1)
     b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
-    b.kill(aborted, rx.ABORTED, in_flight=True)
+    b.kill(aborted, rx.ABORTED, in_flight=True, counted=None)
     b.event(aborted, "abort")
 
     b.complete(other)
@@ -1184,9 +1195,7 @@ def case_abort_writeback(seed, fault=True):
         raise AssertionError("abort_writeback: the retransmission must run NEW and pass")
     b.event(retx, "dependent")
 
-    # how many of the aborted job's code blocks were decoded before the abort is open
     b.check_status = True
-    b.stat_cb = None
     b.reference = case_abort_writeback(seed, fault=False)
     b.notes.append("DEC_CTRL cap 2 and 90 %% DRAM backpressure; carrier 0 subframe 871 holds a"
                    " QPSK job at M 4 (process 24) and, behind it in ring order, a QPSK job at"
@@ -1256,7 +1265,11 @@ def abort_retx_case(name, whole, seed, fault=True):
         b.action_wait_write(area, area + rx.CB_BYTES, after_cpl=1)
         b.checks.append("unread %d %x" % (b.entries.index(retx), last_beat))
     b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
-    b.kill(retx, rx.ABORTED, in_flight=True, combined=1 if whole else 0)
+    # Code block 0 may be decoded before the kill once it was combined whole. In the combine
+    # pass, the abort precedes the read of its last beat, whose data returns 120 cycles later,
+    # after the kill, so no block of the job reaches the decoder.
+    b.kill(retx, rx.ABORTED, in_flight=True, combined=1 if whole else 0,
+           counted=None if whole else 0)
     b.event(retx, "abort")
     if b.complete(other).status != rx.OK:
         raise AssertionError("%s: the carrier 1 job must pass" % name)
@@ -1265,7 +1278,6 @@ def abort_retx_case(name, whole, seed, fault=True):
     if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
         raise AssertionError("%s: the third job must run NEW and pass" % name)
     b.event(again, "dependent")
-    b.stat_cb = None
     b.reference = abort_retx_case(name, whole, seed, fault=False)
     if whole:
         trigger = ("the write-back burst holding the last beat of code block 0 (%x) is seen, so"
@@ -1292,6 +1304,52 @@ def case_abort_retx_combined(seed, fault=True):
 
 def case_abort_retx_partial(seed, fault=True):
     return abort_retx_case("abort_retx_partial", False, seed, fault)
+
+
+def case_abort_after_block(seed, fault=True):
+    b = CaseBuilder("abort_after_block", seed)
+
+    # two carriers at one sample every two cycles would fill the FFT completely
+    b.params["SAMPLE_PERIOD"] = 3
+    b.add_carrier(0, 150, 3, default_channel(seed))
+    b.add_carrier(1, 90, 3, default_channel(seed + 1, cfo_hz=-700.0, delay=2))
+    big = decode_job(b, stream_index=1, tb_size=16000, num_rb=100, rb_start=0, proc=52,
+                     root=1187, n_cs=5, seed_idx=2)
+    other = decode_job(b, carrier=1, stream_index=1, tb_size=2000, num_rb=20, rb_start=40,
+                       proc=53, root=233, n_cs=9, seed_idx=3)
+    for entry in (big, other):
+        b.transmit(entry)
+    b.render()
+    for entry in (big, other):
+        b.admit(entry)
+    b.check_status = True
+    if not fault:
+        b.complete(big)
+        b.complete(other)
+        return b
+
+    # The output byte that holds the last TB bit of code block 0 exists only once the block's
+    # decode has ended, so STAT_CB counts at least that block of the aborted job.
+    seg = coding.segment(big.desc.tb_size, big.desc.qm, big.desc.num_rb)
+    if seg.num_cb < 3:
+        raise AssertionError("abort_after_block: the job needs several code blocks")
+    last_byte = (seg.sizes[0] - seg.filler - 24 - 1) // 8
+    target = big.desc.out_addr + last_byte
+    b.action_wait_write(target, target + 1)
+    b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
+    b.kill(big, rx.ABORTED, in_flight=True, counted=(1, seg.num_cb))
+    b.event(big, "abort")
+    if b.complete(other).status != rx.OK:
+        raise AssertionError("abort_after_block: the carrier 1 job must pass")
+    b.reference = case_abort_after_block(seed, fault=False)
+    b.notes.append("a QPSK job over the whole band (M 100, TB 16000 bits, %d code blocks of"
+                   " K %d with %d filler bits, process 52) on carrier 0 subframe 151 is"
+                   " aborted as soon as the output write burst holding byte %d, the last TB"
+                   " byte of code block 0, is seen; it completes ABORTED, and STAT_CB counts"
+                   " from 1 to %d of its blocks; the carrier 1 job on subframe 91 (M 20,"
+                   " process 53) completes OK as without the abort"
+                   % (seg.num_cb, seg.sizes[0], seg.filler, last_byte, seg.num_cb))
+    return b
 
 
 def case_late_decoding(seed, fault=True):
@@ -1326,10 +1384,9 @@ def case_late_decoding(seed, fault=True):
         b.complete(late)
         b.complete(queued)
         return b
-    b.kill(late, rx.LATE, in_flight=True)
+    b.kill(late, rx.LATE, in_flight=True, counted=None)
     b.event(late, "late")
     b.complete(queued)
-    b.stat_cb = None
     b.reference = case_late_decoding(seed, fault=False)
     b.notes.append("DEC_CTRL cap 15 without early stop; a QPSK job at M 4 on subframe 461"
                    " completes first; then a QPSK job at M 90 with four code blocks (TB 20000"
@@ -1661,8 +1718,7 @@ def case_output_error(seed, fault=True):
     b.admit(other)
     b.check_status = True
     if fault:
-        b.kill(failing, rx.OUTPUT_ERROR, in_flight=True)
-        b.stat_cb += 1
+        b.kill(failing, rx.OUTPUT_ERROR, in_flight=True, counted=1)
         b.event(failing, "bus")
         b.params["ERR_WRITE_ADDR"] = "%x" % failing.desc.out_addr
     else:
@@ -1858,6 +1914,7 @@ CASES = {
     "qam256_m75": case_qam256_m75,
     "abort_writeback": case_abort_writeback,
     "late_decoding": case_late_decoding,
+    "abort_after_block": case_abort_after_block,
     "abort_retx_combined": case_abort_retx_combined,
     "abort_retx_partial": case_abort_retx_partial,
     "retx_after_fetch_flush": case_retx_after_fetch_flush,

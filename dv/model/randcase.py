@@ -648,7 +648,7 @@ class Planner:
             b.event(entry, "abort")
             return
         if job.end == "output_error":
-            b.kill(entry, rx.OUTPUT_ERROR, in_flight=True)
+            b.kill(entry, rx.OUTPUT_ERROR, in_flight=True, counted=None)
             b.event(entry, "bus")
             return
 
@@ -691,7 +691,13 @@ class Planner:
         entry.out = coding.bits_to_bytes(result.tb_bits) if out_bytes else b""
         entry.expect = (result.status, entry.flags_mask, result.flags & entry.flags_mask,
                         result.num_cb, result.cb_crc_ok, out_bytes)
-        if job.end == "abort_in_flight":
+        entry.decoded = True
+        if job.end != "abort_in_flight":
+            b.stat_cb += result.num_cb
+        else:
+            # STAT_CB counts all its blocks if it ends by its result, some or none if aborted
+            b.stat_cb_open += result.num_cb
+
             # the process is left as if killed, and no later job of it is planned
             mask, flags = mkcase.killed_flags(mode, entry.flags, True)
             entry.alternative = (rx.ABORTED, mask, flags)

@@ -543,6 +543,7 @@ def cases_expect_their_outcomes():
         "late_decoding": [0, 6, 0],
         "abort_retx_combined": [0, 10, 0, 0],
         "abort_retx_partial": [0, 10, 0, 0],
+        "abort_after_block": [10, 0],
         "retx_after_fetch_flush": [1, 1, 0],
         "reset_busy": [0, 255, 0, 0],
         "qpsk_full_band": [0],

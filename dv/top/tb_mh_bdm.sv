@@ -379,6 +379,8 @@ module tb_mh_bdm #(
   int epoch_completions = 0;
   int epoch_crc_fail = 0;
   int epoch_killed = 0;
+  // code blocks of jobs that an abort could catch in flight and that ended by their result
+  int epoch_cb_settled = 0;
   int status_histogram[16] = '{default: 0};
   int index_line[int];
   logic [7:0] tail_snapshot[int][$];
@@ -431,6 +433,7 @@ module tb_mh_bdm #(
   int iter_expect[int];
   int est_expect[int][4];
   int stat_expect[string];
+  int stat_expect_high[string];
   logic [31:0] irq_check_mask = '0;
   logic [31:0] irq_check_value = '0;
   bit irq_check = 1'b0;
@@ -755,6 +758,15 @@ module tb_mh_bdm #(
         ok = parse_dec(tokens[2], a);
         if (mh_reg_addr(tokens[1], 0) < 0) ok = 1'b0;
         if (ok) stat_expect[tokens[1]] = int'(a);
+      end else if (tokens.size() == 4 && tokens[0] == "stat") begin
+        // a range where the case does not know how far a killed job got
+        ok = parse_dec(tokens[2], a);
+        if (!parse_dec(tokens[3], b) || b < a) ok = 1'b0;
+        if (mh_reg_addr(tokens[1], 0) < 0) ok = 1'b0;
+        if (ok) begin
+          stat_expect[tokens[1]] = int'(a);
+          stat_expect_high[tokens[1]] = int'(b);
+        end
       end else if (tokens.size() == 3 && tokens[0] == "irq") begin
         ok = parse_hex(tokens[1], hex_a);
         if (!parse_hex(tokens[2], hex_b)) ok = 1'b0;
@@ -1506,6 +1518,8 @@ module tb_mh_bdm #(
                        flags, errors));
     end
     status_histogram[status]++;
+    if (e.alt_status >= 0 && status inside {mh_const("ST_OK"), mh_const("ST_CRC_FAIL")})
+      epoch_cb_settled += e.num_cb;
     if (status == mh_const("ST_CRC_FAIL")) epoch_crc_fail++;
     if (status inside {mh_const("ST_FRONT_END_ERROR"), mh_const("ST_LATE"),
                        mh_const("ST_DECODER_TIMEOUT"), mh_const("ST_PARITY_ERROR"),
@@ -2048,6 +2062,7 @@ module tb_mh_bdm #(
     epoch_completions = 0;
     epoch_crc_fail = 0;
     epoch_killed = 0;
+    epoch_cb_settled = 0;
     check_cpl_irq = 1'b0;
   endtask
 
@@ -2079,7 +2094,17 @@ module tb_mh_bdm #(
       fail($sformatf("STAT_CRC_FAIL %0d for %0d CRC_FAIL completions", value, epoch_crc_fail));
     foreach (stat_expect[name]) begin
       reg_read(name, 0, value);
-      if (int'(value) != stat_expect[name])
+      if (stat_expect_high.exists(name)) begin
+        int low;
+
+        // the range leaves open every block of a job that an abort could catch in flight, and
+        // such a job that ended by its result counts all its blocks
+        low = stat_expect[name] + ((name == "STAT_CB") ? epoch_cb_settled : 0);
+        if (int'(value) < low || int'(value) > stat_expect_high[name])
+          fail($sformatf("%s %0d, the model expects %0d to %0d", name, value, low,
+                         stat_expect_high[name]));
+        else note($sformatf("%s within %0d to %0d", name, low, stat_expect_high[name]));
+      end else if (int'(value) != stat_expect[name])
         fail($sformatf("%s %0d, the model expects %0d", name, value, stat_expect[name]));
     end
     // without the model's count, from the completions, each checked against the model
