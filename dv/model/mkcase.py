@@ -1634,6 +1634,57 @@ def case_parity_extrinsic(seed):
     return parity_case("parity_extrinsic", "extrinsic", seed, True)
 
 
+def case_parity_cancel(seed):
+    b = CaseBuilder("parity_cancel", seed)
+    b.config.iterations = 2
+    b.config.early_stop = False
+    b.add_carrier(0, 330, 6, default_channel(seed))
+    jobs = [decode_job(b, stream_index=1 + index, tb_size=1000, num_rb=6, rb_start=10 * index,
+                       proc=55 + index, root=43, n_cs=index, seed_idx=3, after_cpl=index)
+            for index in range(5)]
+    for entry in jobs:
+        b.transmit(entry)
+    b.render()
+    b.check_status = True
+
+    # Each job is posted after the completion before it and waits for its own subframe, so every
+    # register write below lands while no job is in flight. The first three jobs follow an arm
+    # that is written back to 0 in each memory, the fourth an arm moved to memory 3, and the
+    # last an arm that stays, which shows that the arm reaches the memory in this case.
+    steps = [(PARITY_MEMORIES["staging"], 0), (PARITY_MEMORIES["decoder_input"], 0),
+             (PARITY_MEMORIES["extrinsic"], 0), (PARITY_MEMORIES["decoder_input"], 3 | PARITY_ARM)]
+
+    # memory 3 armed from the idle register clears bit 8 at once
+    b.action_write("PARITY_INJECT", 0, 3 | PARITY_ARM)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0)
+    for index, (memory, second) in enumerate(steps):
+        b.action_write("PARITY_INJECT", 0, PARITY_ARM | memory, after_cpl=index)
+        b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM, after_cpl=index)
+        b.action_write("PARITY_INJECT", 0, second | (memory if second == 0 else 0),
+                       after_cpl=index)
+        b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=index)
+        b.admit(jobs[index])
+        if b.complete(jobs[index]).status != rx.OK:
+            raise AssertionError("parity_cancel: job %d must pass" % index)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | PARITY_MEMORIES["staging"], after_cpl=4)
+    b.admit(jobs[4])
+    b.kill(jobs[4], rx.PARITY_ERROR, in_flight=True)
+    b.event(jobs[4], "arm", PARITY_MEMORIES["staging"])
+    b.irq |= IRQ_PARITY
+    b.notes.append("DEC_CTRL cap 2 without early stop; five QPSK jobs at M 6 on carrier 0"
+                   " subframes 331 to 335, each posted after the completion before it;"
+                   " PARITY_INJECT is first written with memory 3 and bit 8 set, which must read"
+                   " back with bit 8 clear; before"
+                   " each of the first three, PARITY_INJECT is armed for the staging, decoder"
+                   " input and extrinsic memory in turn and written back with bit 8 clear,"
+                   " before the fourth it is armed for the decoder input memory and then"
+                   " written with memory 3 and bit 8 set, and each read back shows bit 8 set"
+                   " after the arm and clear after the second write; those four jobs must pass"
+                   " with no PARITY cause, and the fifth, after an arm of the staging memory"
+                   " that is left in place, completes PARITY_ERROR")
+    return b
+
+
 def case_dec_watchdog(seed, fault=True):
     b = CaseBuilder("dec_watchdog", seed)
     b.check_estimates = True
@@ -1925,6 +1976,7 @@ CASES = {
     "parity_staging": case_parity_staging,
     "parity_decoder_input": case_parity_decoder_input,
     "parity_extrinsic": case_parity_extrinsic,
+    "parity_cancel": case_parity_cancel,
     "dec_watchdog": case_dec_watchdog,
     "iter_cap": case_iter_cap,
     "output_error": case_output_error,
