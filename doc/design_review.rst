@@ -257,7 +257,7 @@ names the test or run that covers each case, or says that none does yet.
      - Assertion ``a_kill_bound`` in ``mh_ctl`` held a kill request to N + 4 own cycles at every size, while the specification allows up to 80 at 64 slots (Completion bound, Order of service at 64 slots), so legal traffic in which later jobs are admitted into lower slots would fire it.
      - minor
      - Above two slots the assertion checks the specification's bound, with the hold-off cycles of the job's own hand-over counted as H. At two slots it keeps N + 4, which the kill-stage proof uses unchanged.
-     - ``make formal`` (kill stage, two slots). No test produces a wait of 69 to 80 cycles, so the wider bound is argued, not exercised.
+     - ``make formal`` (kill stage, two slots), ``make unit T=ctl`` (64 waiting jobs aborted at once while jobs with a stale subframe refill the freed low slots: slot 63 waits 70 cycles with six refill kills ahead). Waits of 71 to 80 cycles are argued, not exercised, because the first refill is admitted 16 cycles after the request and admissions came 9 cycles apart.
    * - C21
      - Whole-design timing before placement: the worst path of the design (+131 ps) and of mh_idft (+83 ps) ran from the ``i_eq`` input through the stage-0 room check into the slot epoch and live registers, 37 cells deep, with no margin left for wire delay.
      - serious
