@@ -1186,7 +1186,7 @@ carrier (0 to 3).
      - ``PARITY_INJECT``
      - RW
      - 0
-     - bits 1:0 memory (0 staging, 1 decoder input, 2 extrinsic, 3 none), bit 8 arm; the next write to that memory stores flipped parity, then bit 8 clears; with memory 3, bit 8 clears at once
+     - bits 1:0 memory (0 staging, 1 decoder input, 2 extrinsic, 3 none), bit 8 arm; the next write to that memory stores flipped parity, then bit 8 clears; with memory 3 written while bit 8 reads 0, bit 8 clears at once (Concurrent requests)
    * - 0x0080 + 0x20*c
      - ``CAR_CTRL``
      - RW, W1S
