@@ -174,6 +174,7 @@ taken while other builds shared the cores, so their run times say little.
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst completion 193,249 cycles (0.484 ms) with early stop, 332,767 cycles (0.833 ms) without; job slots 12 at every loaded boundary, staging, decoder input and completion queues 0 | `make fullload` |
 | Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 in the directed cases (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 16 to 1,118 (`random_14`, outside `make test`); a RETX job aborted after its first block was combined 698 (`abort_retx_combined`) | `make top T=<case>`, figure printed by the testbench |
 | Delay added by a HARQ read or write-back error | at most 4,000 cycles | at most 1,018 (`retx_after_fetch_flush`) | `make top T=<case>` |
+| Kill wait at 64 slots, 64 jobs aborted while stale jobs refill the freed low slots | at most 80 cycles | 70 cycles (slot 63, six refill kills ahead) | `make unit T=ctl` |
 | Kill of 64 waiting jobs, 120-cycle memory | | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
@@ -277,23 +278,34 @@ are not proved equivalent.
   review row C21) have had no review by anyone outside their design. The
   delay line has no reset and its output is ignored for 1,200 cycles after
   reset; no reset check from X has run on an mh_idft netlist.
-- `PARITY_INJECT`: a re-arm written in the cycle of the injected write leaves
-  bit 8 reading 1 with no injection held, and a write of bit 8 to 0 or of
-  another memory neither cancels nor moves a held injection. The
-  specification states these outcomes (Concurrent requests, design review
-  row C23), and no test writes the register in those cycles. `reg_reset`
-  does not check that the tables survive a reset; `make unit T=regs` checks
-  one `SEED` entry across one.
+- `PARITY_INJECT` cannot cancel an injection: `parity_cancel` fails, because
+  a write of bit 8 to 0, or of memory 3, keeps the injection that a memory
+  already holds, and memory 3 written over an armed register leaves bit 8
+  reading 1. A re-arm written in the cycle of the injected write leaves bit 8
+  reading 1 with no injection held. The specification states these outcomes
+  of the RTL (Concurrent requests, design review row C23); the case stays as
+  the record of the missing cancel. `reg_reset` does not check that the
+  tables survive a reset; `make unit T=regs` checks one `SEED` entry across
+  one.
 - Design review row C24: the precedence of ILLEGAL over PROCESS_BUSY, the
   cycle in which a carrier abort applies, and a register read and write taken
   in one cycle are specified but exercised by no test.
 - The master port's valid outputs are registers with the synchronous reset,
   so they go low at the first clock edge of reset rather than when `i_rst_n`
   falls (`doc/interface.rst`, Reset).
-- `a_kill_bound` in mh_ctl checks the specification's 80-cycle kill bound at
-  64 slots, but no test produces a kill wait above 68 cycles.
-- `STAT_CB` is not compared with the model in the cases in which a job is
-  killed while it decodes or may end in two ways.
+- `make unit T=ctl` produces a kill wait of 70 cycles at 64 slots against the
+  specification's 80. Waits of 71 to 80 cycles are argued, not exercised,
+  because the first refill is admitted 16 cycles after the kill request and
+  admissions come 9 cycles apart.
+- `STAT_CB` is compared exactly where a kill precedes the decode or follows
+  the decoded result, and as a range elsewhere (`abort_writeback`,
+  `abort_retx_combined`, `late_decoding`, random traffic). `abort_after_block`
+  shows that a block decoded before an abort is counted. The specification
+  does not say how a kill that races the end of a block is counted.
+- A decode job that ends OUTPUT_ERROR reports `CB_CRC_OK` and `MAX_ITER` from
+  its decode; the specification does not say whether these fields are those
+  of a killed job there, and the testbench does not compare them for killed
+  statuses.
 - `mh_seg` used alone computes a wrong G' for 114 resource blocks or more,
   because `gp_r` has 14 bits; `mh_ctl_admit` never sends more than 100.
 - The inverse DFT's twiddle unit gives the nearest value of the 2^-14 grid in
