@@ -54,16 +54,63 @@ def run(name, cmd, log_dir):
     return name, ok, wall, cpu, log
 
 
+def merge_coverage(data, names, known_failed):
+    """merge the data of every test into one file; False when a test that ran left none"""
+    files, ok = [], True
+    for name in names:
+        path = data / (name.replace("/", "_") + ".dat")
+        if path.exists():
+            files.append(path)
+        elif name in known_failed:
+            print(f"coverage data missing from known failing test {name}, so the figures leave it out")
+        else:
+            print(f"coverage data missing: {name}")
+            ok = False
+    # a case that simulates more than once, as the encode half of a round trip, writes further files
+    files += sorted(set(data.glob("*.dat")) - set(files))
+    if not files:
+        print("no coverage data")
+        return False
+    merged = data.parent / "merged.dat"
+    result = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in files],
+                            cwd=ROOT)
+    if result.returncode != 0 or not merged.exists():
+        print("verilator_coverage could not merge the data")
+        return False
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", type=int, default=2)
     parser.add_argument("-k", "--filter", default="")
+    parser.add_argument("--coverage", metavar="BUILD", help="build and run every test with coverage in BUILD")
+    parser.add_argument("--vflags", default="", help="Verilator flags of the coverage builds")
+    parser.add_argument("--verilator", default="verilator", help="Verilator command of the coverage builds")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
 
-    log_dir = ROOT / "build" / "logs"
+    # the coverage run builds apart from the test build, and every simulation writes its own data file
+    make = ["make", "-s"]
+    build = pathlib.Path("build")
+    if args.coverage:
+        build = pathlib.Path(args.coverage)
+        make += [f"BUILD={build}", f"VFLAGS={args.vflags}", f"VERILATOR={args.verilator}",
+                 f"TOP_SELFTEST_ARGS=+verilator+coverage+file+{build}/top/selftest/coverage.dat"]
+    data = ROOT / build / "dat"
+    if args.coverage:
+        data.mkdir(parents=True, exist_ok=True)
+        for old in list(data.glob("*.dat")) + [data.parent / "merged.dat"]:
+            old.unlink(missing_ok=True)
+
+    def cover(name):
+        return f"+verilator+coverage+file+{data / name.replace('/', '_')}.dat" if args.coverage else ""
+
+    log_dir = ROOT / build / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     jobs = [("model/selftest", ["python3", "dv/model/selftest.py"])]
-    jobs += [(f"unit/{name}", ["make", "-s", "unit", f"T={name}"]) for name in unit_tests()]
+    jobs += [(f"unit/{name}", make + ["unit", f"T={name}", f"PLUSARGS={cover(f'unit/{name}')}"])
+             for name in unit_tests()]
     top = top_tests()
     build_of = {}
     for entry in top:
@@ -75,9 +122,10 @@ def main():
         plusargs = " ".join(word for word in entry[2:] if not word.startswith("build="))
         if builds:
             plusargs = (plusargs + f" build={builds[-1]}").strip()
-        jobs.append((f"top/{name}", ["make", "-s", "top", f"T={case}", f"NAME={name}", f"PLUSARGS={plusargs}"]))
+        plusargs = (plusargs + " " + cover(f"top/{name}")).strip()
+        jobs.append((f"top/{name}", make + ["top", f"T={case}", f"NAME={name}", f"PLUSARGS={plusargs}"]))
     if top:
-        jobs.append(("top/testbench_selftest", ["make", "-s", "top_selftest"]))
+        jobs.append(("top/testbench_selftest", make + ["top_selftest"]))
         build_of["top/testbench_selftest"] = "default"
     jobs = [job for job in jobs if args.filter in job[0]]
 
@@ -99,8 +147,8 @@ def main():
     # each top-level simulator is built once, beside the other tests, and its cases start when
     # it is built; when it does not build, every case on it fails without a rebuild
     builds = sorted({build_of[name] for name, _ in jobs if name.startswith("top/")})
-    waiting = {build: [job for job in jobs if build_of.get(job[0]) == build] for build in builds}
-    ready = [(f"build/{build}", ["make", "-s", f"top_build_{build}"]) for build in builds]
+    waiting = {variant: [job for job in jobs if build_of.get(job[0]) == variant] for variant in builds}
+    ready = [(f"build/{variant}", make + [f"top_build_{variant}"]) for variant in builds]
     ready += [job for job in jobs if job[0] not in build_of]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
@@ -115,19 +163,32 @@ def main():
                 if not name.startswith("build/"):
                     report(name, ok, seconds, cpu, log)
                     continue
-                build = name.split("/", 1)[1]
-                print(f"{'BUILT' if ok else 'NOT BUILT':18s} {'top build ' + build:32s} {seconds:7.1f} s "
+                variant = name.split("/", 1)[1]
+                print(f"{'BUILT' if ok else 'NOT BUILT':18s} {'top build ' + variant:32s} {seconds:7.1f} s "
                       f"{cpu:7.1f} s cpu  {log.relative_to(ROOT)}", flush=True)
                 # the random-traffic cases and the testbench self-test are the longest, so they start
                 # first to keep the tail short
                 if ok:
-                    long = [job for job in waiting[build] if job[0].startswith(("top/random", "top/testbench"))]
-                    ready = long + ready + [job for job in waiting[build] if job not in long]
+                    long = [job for job in waiting[variant] if job[0].startswith(("top/random", "top/testbench"))]
+                    ready = long + ready + [job for job in waiting[variant] if job not in long]
                 else:
-                    for case, _ in waiting[build]:
+                    for case, _ in waiting[variant]:
                         failed.append(case)
                         print(f"{'FAIL':18s} {case:32s} {0.0:7.1f} s {0.0:7.1f} s cpu  {log.relative_to(ROOT)}",
                               flush=True)
+
+    # the testbench self-test holds the design in reset and the model self-test runs no RTL, so
+    # neither is merged
+    coverage_ok = True
+    if args.coverage:
+        simulated = [name for name, _ in jobs
+                     if name.startswith(("unit/", "top/")) and name != "top/testbench_selftest" and name not in failed]
+        coverage_ok = merge_coverage(data, simulated, known_failed)
+        if (data.parent / "merged.dat").exists():
+            checked = subprocess.run([sys.executable, "dv/cover/coverage.py", "report", "--build", str(build),
+                                      "--strict", "--uncovered"], cwd=ROOT)
+            coverage_ok = coverage_ok and checked.returncode == 0
+        print(f"coverage: {'every target met' if coverage_ok else 'FAILED'}")
 
     for name in known_failed:
         print(f"known failing: {name}: {known[name]}")
@@ -135,7 +196,7 @@ def main():
         print(f"unexpected failure: {name}")
     print(f"known issues: {len(known_failed)} listed tests failed as recorded in dv/known_failures.txt")
     print(f"{len(passed)} passed, {len(failed)} failed")
-    return 1 if failed or not passed else 0
+    return 1 if failed or not passed or not coverage_ok else 0
 
 
 if __name__ == "__main__":

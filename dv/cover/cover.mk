@@ -7,13 +7,11 @@ COVER_JOBS ?= $(JOBS)
 
 .PHONY: coverage coverage-report
 
-# the tests of make test with line, branch and cover-point coverage, built apart from the test build
+# every check of make test on builds with line, branch and cover-point coverage, apart from the
+# test build, then the figures against their targets
 coverage:
-	@status=0; \
-	$(PYTHON) dv/cover/coverage.py run -j $(COVER_JOBS) --build $(COVER_BUILD) \
-	  --vflags "$(COVER_VFLAGS)" --verilator dv/cover/verilator.sh || status=1; \
-	$(PYTHON) dv/cover/coverage.py report --build $(COVER_BUILD) --uncovered || status=1; \
-	exit $$status
+	$(PYTHON) dv/run_tests.py -j $(COVER_JOBS) --coverage $(COVER_BUILD) \
+	  --vflags "$(COVER_VFLAGS)" --verilator dv/cover/verilator.sh
 
 coverage-report:
 	$(PYTHON) dv/cover/coverage.py report --build $(COVER_BUILD) --uncovered

@@ -1,101 +1,15 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import concurrent.futures
 import csv
-import importlib.util
 import pathlib
 import re
-import shlex
-import subprocess
 import sys
-import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 GENERATED = re.compile(r"(_table_pkg|_twiddle_pkg|_nco_pkg)\.sv$")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-
-
-def test_list():
-    spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
-    runner = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(runner)
-    return runner.unit_tests(), runner.top_tests()
-
-
-def run(name, cmd, log):
-    start = time.time()
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return name, result.returncode == 0, time.time() - start
-
-
-def run_tests(args):
-    build = ROOT / args.build
-    data = build / "dat"
-    logs = build / "logs"
-    data.mkdir(parents=True, exist_ok=True)
-    logs.mkdir(parents=True, exist_ok=True)
-    for old in data.glob("*.dat"):
-        old.unlink()
-    common = ["make", "-s", f"BUILD={args.build}", f"VFLAGS={args.vflags}", f"VERILATOR={args.verilator}"]
-    units, tops = test_list()
-
-    units_jobs = []
-    for name in units:
-        plusargs = f"+verilator+coverage+file+{data}/unit_{name}.dat"
-        units_jobs.append((f"unit/{name}", common + ["unit", f"T={name}", f"PLUSARGS={plusargs}"]))
-    top_jobs = {}
-    for entry in tops:
-        name, case = entry[0], entry[1] if len(entry) > 1 else entry[0]
-        words = entry[2:]
-        variant = [w.split("=", 1)[1] for w in words if w.startswith("build=")]
-        plusargs = " ".join(words + [f"+verilator+coverage+file+{data}/top_{name}.dat"])
-        top_jobs.setdefault(variant[-1] if variant else "default", []).append(
-            (f"top/{name}", common + ["top", f"T={case}", f"NAME={name}", f"PLUSARGS={plusargs}"]))
-    units_jobs = [job for job in units_jobs if args.filter in job[0]]
-    for variant in top_jobs:
-        top_jobs[variant] = [job for job in top_jobs[variant] if args.filter in job[0]]
-    jobs = units_jobs + [job for variant in top_jobs for job in top_jobs[variant]]
-
-    # each top-level simulator is built once, beside the unit tests; its cases follow
-    failed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        pending = set()
-        for variant, cases in top_jobs.items():
-            if cases:
-                future = pool.submit(run, f"build/{variant}", common + [f"top_build_{variant}"],
-                                     logs / f"top_build_{variant}.log")
-                future.cases = cases
-                pending.add(future)
-        for name, cmd in units_jobs:
-            pending.add(pool.submit(run, name, cmd, logs / (name.replace("/", "_") + ".log")))
-        while pending:
-            done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                name, ok, seconds = future.result()
-                print(f"{'PASS' if ok else 'FAIL':5s} {name:32s} {seconds:7.1f} s", flush=True)
-                if not ok:
-                    failed.append(name)
-                for case, cmd in getattr(future, "cases", []):
-                    if ok:
-                        pending.add(pool.submit(run, case, cmd, logs / (case.replace("/", "_") + ".log")))
-                    else:
-                        failed.append(case)
-
-    # every run must leave its data file
-    expected = [data / (name.replace("/", "_") + ".dat") for name, _ in jobs]
-    missing = [path.name for path in expected if not path.exists()]
-    for name in missing:
-        print(f"missing coverage data: {name}")
-    if expected and not missing:
-        merged = build / "merged.dat"
-        subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(p) for p in expected],
-                       cwd=ROOT, check=True)
-    for name in failed:
-        print(f"failed: {name}")
-    return 1 if failed or missing or not expected else 0
 
 
 def read_points(path):
@@ -240,16 +154,12 @@ def report(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["run", "report"])
+    parser.add_argument("command", choices=["report"])
     parser.add_argument("--build", default="build/cover")
-    parser.add_argument("--vflags", default="")
-    parser.add_argument("--verilator", default="verilator")
-    parser.add_argument("-j", type=int, default=2)
-    parser.add_argument("-k", "--filter", default="")
     parser.add_argument("--strict", action="store_true", help="fail when a unit is below target")
     parser.add_argument("--uncovered", action="store_true", help="write the uncovered lines and branches")
     args = parser.parse_args()
-    return run_tests(args) if args.command == "run" else report(args)
+    return report(args)
 
 
 if __name__ == "__main__":

@@ -212,9 +212,11 @@ def run_encode_half(seed, folder):
     write(encoded, tx_dir)
     log = os.path.join(folder, "tx_sim.log")
     with open(log, "w") as handle:
+        # run in the case folder, where a coverage build leaves its data file unless told otherwise
         code = subprocess.call([binary, "+verilator+rand+reset+2", "+verilator+seed+1",
-                                "+case=" + tx_dir, "+dump=" + dump_dir],
-                               stdout=handle, stderr=subprocess.STDOUT)
+                                "+case=" + os.path.abspath(tx_dir), "+dump=" + os.path.abspath(dump_dir)]
+                               + os.environ.get("MH_TOP_ARGS", "").split(),
+                               stdout=handle, stderr=subprocess.STDOUT, cwd=folder)
     with open(log) as handle:
         text = handle.read()
     if code != 0 or "TEST PASSED" not in text:

@@ -22,6 +22,12 @@ TOP_SIM_ARGS = $(filter-out build=%,$(TOP_ARGS) $(PLUSARGS))
 TOP_DIR = $(TOP_BUILD)/$(TOP_NAME)
 TOP_TESTS = $(shell awk '!/^\#/ && NF { print $$1 }' dv/top/tests.txt)
 
+# coverage runs name a data file per simulation: the encode half of a round trip writes its own
+# beside that of the case, and the self-test runs write theirs where nothing reads them
+TOP_COVER_FILE = $(filter +verilator+coverage+file+%,$(PLUSARGS))
+TOP_ENCODE_ARGS = $(patsubst %.dat,%_encode.dat,$(TOP_COVER_FILE))
+TOP_SELFTEST_ARGS ?=
+
 # negative self-checks: stand-in fault and the failure reason it must produce
 TOP_FAULTS := 1:crosses~4~KB 2:output~bytes~differ 3:matches~no~descriptor 4:WLAST~not~on~the~last \
   5:o_car_tready 6:NUM_CB 7:before~INIT_DONE 8:W~dropped~or~changed 9:watchdog \
@@ -55,7 +61,7 @@ top-build: $(TOP_BIN) $(TOP_REDUCED_BIN)
 top: $(TOP_SIM)
 	@test -n "$(NAME)$(TOP_LINE)" || (echo "test $(T) is not in dv/top/tests.txt"; exit 1)
 	@rm -rf $(TOP_DIR) && mkdir -p $(TOP_DIR)
-	MH_TOP_BIN=$(abspath $(TOP_SIM)) $(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(TOP_DIR)/case
+	MH_TOP_BIN=$(abspath $(TOP_SIM)) MH_TOP_ARGS="$(TOP_ENCODE_ARGS)" $(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(TOP_DIR)/case
 	@if [ -d $(TOP_DIR)/case/ref ]; then \
 	  $(TOP_SIM) $(TOP_RUN_ARGS) +case=$(TOP_DIR)/case/ref +ref_dump=$(TOP_DIR)/ref_dump.txt \
 	    $(TOP_SIM_ARGS) > $(TOP_DIR)/ref.log 2>&1; \
@@ -83,13 +89,14 @@ top_selftest: $(TOP_BIN)
 	@status=0; \
 	for run in plain:case reset:case_reset halt:case_halt; do \
 	  name=$${run%%:*}; log=$(TOP_BUILD)/selftest/$$name.log; \
-	  $(TOP_BIN) $(TOP_RUN_ARGS) +selftest +case=$(TOP_BUILD)/selftest/$${run#*:} > $$log 2>&1; code=$$?; \
+	  $(TOP_BIN) $(TOP_RUN_ARGS) $(TOP_SELFTEST_ARGS) +selftest +case=$(TOP_BUILD)/selftest/$${run#*:} > $$log 2>&1; code=$$?; \
 	  if [ $$code = 0 ] && grep -q "^TEST PASSED" $$log && ! grep -q -e "TEST FAILED" -e "%Error" $$log; \
 	  then echo "selftest $$name: passed as it must"; else echo "selftest $$name: FAILED"; status=1; fi; \
 	done; \
 	for fault in $(TOP_FAULTS); do \
 	  number=$${fault%%:*}; reason="$$(echo $${fault#*:} | tr "~" ' ')"; log=$(TOP_BUILD)/selftest/fault$$number.log; \
-	  $(TOP_BIN) $(TOP_RUN_ARGS) +selftest +standin_fault=$$number +case=$(TOP_BUILD)/selftest/case > $$log 2>&1; \
+	  $(TOP_BIN) $(TOP_RUN_ARGS) $(TOP_SELFTEST_ARGS) +selftest +standin_fault=$$number \
+	    +case=$(TOP_BUILD)/selftest/case > $$log 2>&1; \
 	  if grep -q "^TEST FAILED" $$log && grep -q "FAIL: .*$$reason" $$log && ! grep -q "^TEST PASSED" $$log; \
 	  then echo "selftest fault $$number: failed on '$$reason' as it must"; \
 	  else echo "selftest fault $$number: NOT caught ('$$reason')"; status=1; fi; \
