@@ -4,6 +4,8 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc)
 BUILD := build
+# every model build compiles the same Verilator runtime, so ccache, where installed, compiles it once
+export OBJCACHE ?= $(shell command -v ccache)
 VFLAGS := --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_PARAMS ?=
