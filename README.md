@@ -111,10 +111,13 @@ The specification is `doc/interface.rst`, the design is described in
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy,
 Python 3 with NumPy and SciPy, rumur for the protocol models, Icarus Verilog
 for the reset check of a netlist, and the OpenROAD flow scripts with ASAP7 for
-synthesis and layout. `.ci/run` installs SciPy and rumur when they are missing.
-It runs lint, elaboration, the protocol models, the check of the RAM synthesis
-views and the formal proofs side by side, then `make test`, then `make
-mutants`. `JOBS` sets how many jobs run at once (all cores by default), and
+synthesis and layout. `.ci/run` installs SciPy, rumur and ccache when they
+are missing. It starts `make coverage`, which runs every check of `make test`
+on instrumented builds and then checks the coverage targets, beside lint,
+elaboration, the protocol models, the check of the RAM synthesis views and the
+formal proofs, and starts `make mutants` when the static checks end. A failed
+step does not stop the others, and the run fails at the end naming every
+failed step. `JOBS` sets how many jobs run at once (all cores by default), and
 each step and each test prints its wall and processor seconds.
 
 | command | what it does |
@@ -126,7 +129,7 @@ each step and each test prints its wall and processor seconds.
 | `make model` | the two Murphi models of the HARQ protocol, and three broken copies that must fail |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
 | `make mutants-eqy` | the equivalence proofs of the rows listed in `dv/mutants_equivalent.txt` |
-| `make coverage` | the tests of `make test` with line, branch and cover-point coverage, a report per RTL folder (`dv/cover/README.rst`, outside CI) |
+| `make coverage` | every check of `make test` on builds with line, branch and cover-point coverage, then a report per RTL folder checked against the targets; the test step of `.ci/run` (`dv/cover/README.rst`); prints `N passed, N failed` |
 | `make seeds` | further random-traffic seeds outside CI (`SEEDS`, `ENC_SEEDS`), side by side with `make -j` |
 | `make unit T=<name>` | one unit test from `dv/unit/<name>` |
 | `make top T=<name>` | one top-level case from `dv/top/tests.txt` |
@@ -231,16 +234,11 @@ are not proved equivalent.
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
   builder serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
-- Coverage stays outside CI, although the requirements put it there.
-  `make coverage` took 45.5 minutes on two cores, against 27.6 for `make
-  test`, so CI with it in place of `make test` would take about 66 minutes
-  there; the swap, which must keep the two self-tests and the closing line
-  of the test runner, has not been made or timed. Five lines and seven branches in
-  mh_crc, mh_harq_comb, mh_tdec, mh_tdec_input and mh_idft are not reached by
-  any test; each is listed with the stimulus that would reach it in
-  `dv/cover/README.rst`, and some may be unreachable, which is not shown. One
-  exclusion in mh_rrec (a drain order that needs two queued blocks) rests on
-  reasoning only.
+- Five lines and seven branches in mh_crc, mh_harq_comb, mh_tdec,
+  mh_tdec_input and mh_idft are not reached by any test; each is listed with
+  the stimulus that would reach it in `dv/cover/README.rst`, and some may be
+  unreachable, which is not shown. One coverage exclusion in mh_rrec (a drain
+  order that needs two queued blocks) rests on reasoning only.
 - 5 of the 149 mutant rows survive. Rows 39 and 154 concern the bus
   arbitration order, which the specification leaves open, and are the two
   waived rows. Rows 72 (demapper), 107 (decoder core) and 17 (mh_crc) are
