@@ -7,7 +7,8 @@ run:    python3 scripts/mutants.py run [-j N] [--single] [id ...]
 prune:  python3 scripts/mutants.py prune
 eqy:    python3 scripts/mutants.py eqy <id> <module>
 induct: python3 scripts/mutants.py induct <id> <module> [--seq N] [--deep] [--no-struct] [--param P=V]
-sby:    python3 scripts/mutants.py sby <id> <module> [--seq N] [--engine E] [--differs R] [--ignore O]
+sby:    python3 scripts/mutants.py sby <id> <module> [--seq N] [--engine E] [--lemma-engine E]
+        [--differs R] [--ignore O]
 prove:  python3 scripts/mutants.py prove [id ...]   (every proof of dv/mutants_equivalent.txt)
 
 The run builds one copy of the design in which every row sits behind its own run-time
@@ -1425,9 +1426,10 @@ def sby(args):
         sources = gold + ([str(gate_file)] if kind == "miter" else []) + [str(miter)]
         params = " ".join(f"-G {value}" for value in args.param)
         (work / f"{kind}.sby").write_text(
-            "[options]\nmode prove\n"
+            # an undecided proof after half an hour is reported as not proved
+            "[options]\nmode prove\ntimeout 1800\n"
             f"depth {args.seq}\n\n"
-            f"[engines]\n{args.engine}\n\n"
+            f"[engines]\n{args.lemma_engine if kind == 'lemma' and args.lemma_engine else args.engine}\n\n"
             "[script]\n"
             f"read_slang {' '.join(sources)} --top mh_mutant_miter {params} -D SYNTHESIS\n"
             "prep -top mh_mutant_miter\n"
@@ -1499,7 +1501,7 @@ PROVERS = {"eqy": eqy, "induct": induct, "sby": sby}
 def prove(args):
     """Rerun the proofs of dv/mutants_equivalent.txt: each line is id, module, prover[:options]
     and the reason; options are no-struct, deep, seq=N, blacklist=a+b and P=V, and for sby also
-    reset, differs=a+b, ignore=a+b and engine=e (words joined by +)."""
+    reset, differs=a+b, ignore=a+b, engine=e and lemma-engine=e (words joined by +)."""
     failed = []
     for line in EQUIVALENT.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
@@ -1509,7 +1511,8 @@ def prove(args):
             continue
         name, _, options = how.partition(":")
         sub = argparse.Namespace(id=row_id, top=top, seq=4, param=[], deep=False, no_struct=False,
-                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla", reset=False)
+                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla", reset=False,
+                                 lemma_engine=None)
         for option in filter(None, options.split(",")):
             key, _, value = option.partition("=")
             if key == "no-struct":
@@ -1528,6 +1531,8 @@ def prove(args):
                 sub.ignore += value.split("+")
             elif key == "engine":
                 sub.engine = value.replace("+", " ")
+            elif key == "lemma-engine":
+                sub.lemma_engine = value.replace("+", " ")
             else:
                 sub.param.append(option)
         if name not in PROVERS:
@@ -1581,6 +1586,7 @@ def main():
     m.add_argument("top")
     m.add_argument("--seq", type=int, default=4, help="k-induction depth")
     m.add_argument("--engine", default="smtbmc bitwuzla")
+    m.add_argument("--lemma-engine", help="engine of the lemma pass, when not that of the miter")
     m.add_argument("--differs", action="append", default=[], help="register left out of the state equality")
     m.add_argument("--ignore", action="append", default=[], help="output left out of the comparison")
     m.add_argument("--param", action="append", default=[], help="NAME=VALUE for the top module")
