@@ -381,6 +381,35 @@ iterations takes 5,703 cycles back to back with the project's QPP table and
 5,577 to 5,643 with five other legal tables (``make unit T=tdec``), against
 6,134 for 400 Mb/s.
 
+Sequencer and datapath
+~~~~~~~~~~~~~~~~~~~~~~
+
+mh_tdec_seq drives the datapath, mh_tdec_core, with one reader, forward,
+backward and write step per cycle. The datapath holds no block state of its
+own. A flush, which ends or cancels a block, clears only its pipeline valids,
+so the window buffer, the forward metric buffer, the forward recursion and the
+hand-off registers keep what the last steps left in them. The sequencer keeps
+the following order from every reset or flush on, and a block's results
+therefore never depend on that state:
+
+- Every valid step names window slot 0, 1 or 2, and the trained slot of the
+  backward step is always one of them.
+- A backward step reads a slot and position of the forward metric buffer that
+  a forward step has written since the last reset or flush, at least one cycle
+  earlier. That forward step comes after a forward step from the known state
+  (the first step of window 0) in the same period and, when the block has more
+  than one engine, after the first step of the prologue.
+- A prologue that starts from a hand-off, outside the first iteration, comes
+  after a hand-off capture of the same half-iteration kind in the same period,
+  made under the condition of the previous rule.
+- The backward unit is idle in the cycle after a reset cycle.
+
+mh_tdec checks these rules at the boundary of the two units in every decoder
+test (``a_order_slots``, ``a_order_forward_first``, ``a_order_handoff_first``
+and ``a_order_idle_in_reset``), with the forward step delayed by one cycle to
+the metric write. The assertions are disabled during reset, so the first cycle
+of a reset asserted during a block falls under the rules but is not checked.
+
 Engine count
 ~~~~~~~~~~~~
 

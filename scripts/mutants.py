@@ -1258,10 +1258,11 @@ def induct(args):
     return 0 if proved else 1
 
 
-def netlist(top, files, work, name):
+def netlist(top, files, work, name, params=()):
     """The flattened module as yosys writes it in JSON."""
     script = work / f"{name}.ys"
-    script.write_text(f"read_slang {' '.join(files)} --top {top} -D SYNTHESIS\n"
+    overrides = "".join(f" -G {value}" for value in params)
+    script.write_text(f"read_slang {' '.join(files)} --top {top}{overrides} -D SYNTHESIS\n"
                       f"hierarchy -top {top}\nproc\nflatten\nopt_clean\nwrite_json {work / name}.json\n")
     subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True, capture_output=True)
     return json.loads((work / f"{name}.json").read_text())["modules"][top]
@@ -1280,14 +1281,14 @@ def signatures(module):
     return result
 
 
-def design_facts(top, files, work, source, line, faulty_files):
+def design_facts(top, files, work, source, line, faulty_files, params=()):
     """Ports (name -> (direction, width)), register names and the registers in the forward cone
     of a fault, from yosys: a register is a named net driven only by flip-flops or memories,
     aliases of one register counted once. The cone starts at every cell of the design whose type,
     source, parameters or constant inputs have no equal in the faulty copy, and at every cell
     elaborated from the faulty line alone."""
-    module = netlist(top, files, work, "gold")
-    faulty = netlist(top, faulty_files, work, "gate")
+    module = netlist(top, files, work, "gold", params)
+    faulty = netlist(top, faulty_files, work, "gate", params)
     gate_cells = {}
     for signature in signatures(faulty).values():
         gate_cells[signature] = gate_cells.get(signature, 0) + 1
@@ -1407,7 +1408,8 @@ def sby(args):
     plain.parent.mkdir(exist_ok=True)
     plain.write_text(text)
     faulty = [str(plain) if name.endswith("/" + row["file"]) else name for name in gold]
-    ports, registers, cone = design_facts(args.top, gold, work, pathlib.Path(row["file"]).name, number, faulty)
+    ports, registers, cone = design_facts(args.top, gold, work, pathlib.Path(row["file"]).name, number, faulty,
+                                          args.param)
     proofs = ROOT / "dv" / "mutants_proofs"
     lemma = proofs / f"{row['id']}_lemma.svh"
     extra = proofs / f"{row['id']}_miter.svh"
@@ -1424,14 +1426,13 @@ def sby(args):
         miter = work / f"{kind}.sv"
         miter.write_text("\n".join(lines) + "\n")
         sources = gold + ([str(gate_file)] if kind == "miter" else []) + [str(miter)]
-        params = " ".join(f"-G {value}" for value in args.param)
         (work / f"{kind}.sby").write_text(
             # an undecided proof after half an hour is reported as not proved
             "[options]\nmode prove\ntimeout 1800\n"
             f"depth {args.seq}\n\n"
             f"[engines]\n{args.lemma_engine if kind == 'lemma' and args.lemma_engine else args.engine}\n\n"
             "[script]\n"
-            f"read_slang {' '.join(sources)} --top mh_mutant_miter {params} -D SYNTHESIS\n"
+            f"read_slang {' '.join(sources)} --top mh_mutant_miter -D SYNTHESIS\n"
             "prep -top mh_mutant_miter\n"
             # a constant table is logic, never a memory whose contents induction leaves free
             "memory_map -rom-only\nopt_clean\n")
@@ -1466,7 +1467,10 @@ def miter_lines(args, ports, registers, cone, kind):
         # the cast lets an enumerated port take a plain vector
         connections = [f"      .{name}({{>>{{{name}}}}})" for name in inputs]
         connections += [f"      .{name}({instance}_{name})" for name in outputs]
-        lines.append(f"  {module} {instance} (\n" + ",\n".join(connections) + "\n  );")
+        # parameters of both copies, such as a reduced size
+        overrides = ", ".join(f".{key}({value})" for key, _, value in (item.partition("=") for item in args.param))
+        lines.append(f"  {module} {'#(' + overrides + ') ' if overrides else ''}{instance} (\n"
+                     + ",\n".join(connections) + "\n  );")
     lines.append("  logic started = 1'b0;")
     lines.append("  always_ff @(posedge i_clk) started <= 1'b1;")
     # with reset, the copies are compared from the cycle after the first reset on

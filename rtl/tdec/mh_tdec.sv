@@ -444,6 +444,50 @@ module mh_tdec
   ))));
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_release |-> in_full[in_dec_buf]);
+
+  // sequencer-to-core order, with the forward step delayed to the core's metric write
+  fw_ctl_t                        order_fw_r;
+  logic                           order_known_r;
+  logic                           order_prologue_r;
+  logic    [N_SLOTS-1:0][WIN-1:0] order_written_r;
+  logic    [N_TYPES-1:0]          order_handoff_r;
+  logic                           order_clean;
+
+  assign order_clean = order_fw_r.valid && (order_known_r || order_fw_r.first) &&
+      (mask_r == '0 || order_prologue_r || order_fw_r.pro_first);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) order_fw_r.valid <= 1'b0;
+    else order_fw_r <= fw;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      order_known_r <= 1'b0;
+      order_prologue_r <= 1'b0;
+      order_written_r <= '0;
+      order_handoff_r <= '0;
+    end else begin
+      if (order_fw_r.valid && order_fw_r.first) order_known_r <= 1'b1;
+      if (order_fw_r.valid && order_fw_r.pro_first) order_prologue_r <= 1'b1;
+      if (order_clean) order_written_r[order_fw_r.slot][order_fw_r.pos] <= 1'b1;
+      if (order_clean && order_fw_r.handoff) order_handoff_r[order_fw_r.interleaved] <= 1'b1;
+    end
+  end
+
+  a_order_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!rd.valid || rd.slot < 2'(N_SLOTS)) && (!fw.valid || fw.slot < 2'(N_SLOTS)) &&
+      (!bw.valid || bw.slot < 2'(N_SLOTS)) && bw.trained_slot < 2'(N_SLOTS));
+  a_order_forward_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bw.valid |-> bw.slot < 2'(N_SLOTS) && order_written_r[bw.slot][bw.pos]);
+  a_order_handoff_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_fw_r.valid && order_fw_r.pro_first && !order_fw_r.first_iter && mask_r != '0
+      |-> order_handoff_r[order_fw_r.interleaved]);
+  a_order_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !bw.valid);
 `endif
 
 endmodule
