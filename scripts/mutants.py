@@ -7,7 +7,8 @@ run:    python3 scripts/mutants.py run [-j N] [--single] [id ...]
 prune:  python3 scripts/mutants.py prune
 eqy:    python3 scripts/mutants.py eqy <id> <module>
 induct: python3 scripts/mutants.py induct <id> <module> [--seq N] [--deep] [--no-struct] [--param P=V]
-sby:    python3 scripts/mutants.py sby <id> <module> [--seq N] [--engine E] [--differs R] [--ignore O]
+sby:    python3 scripts/mutants.py sby <id> <module> [--seq N] [--engine E] [--lemma-engine E]
+        [--differs R] [--ignore O]
 prove:  python3 scripts/mutants.py prove [id ...]   (every proof of dv/mutants_equivalent.txt)
 
 The run builds one copy of the design in which every row sits behind its own run-time
@@ -1257,10 +1258,11 @@ def induct(args):
     return 0 if proved else 1
 
 
-def netlist(top, files, work, name):
+def netlist(top, files, work, name, params=()):
     """The flattened module as yosys writes it in JSON."""
     script = work / f"{name}.ys"
-    script.write_text(f"read_slang {' '.join(files)} --top {top} -D SYNTHESIS\n"
+    overrides = "".join(f" -G {value}" for value in params)
+    script.write_text(f"read_slang {' '.join(files)} --top {top}{overrides} -D SYNTHESIS\n"
                       f"hierarchy -top {top}\nproc\nflatten\nopt_clean\nwrite_json {work / name}.json\n")
     subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True, capture_output=True)
     return json.loads((work / f"{name}.json").read_text())["modules"][top]
@@ -1279,14 +1281,14 @@ def signatures(module):
     return result
 
 
-def design_facts(top, files, work, source, line, faulty_files):
+def design_facts(top, files, work, source, line, faulty_files, params=()):
     """Ports (name -> (direction, width)), register names and the registers in the forward cone
     of a fault, from yosys: a register is a named net driven only by flip-flops or memories,
     aliases of one register counted once. The cone starts at every cell of the design whose type,
     source, parameters or constant inputs have no equal in the faulty copy, and at every cell
     elaborated from the faulty line alone."""
-    module = netlist(top, files, work, "gold")
-    faulty = netlist(top, faulty_files, work, "gate")
+    module = netlist(top, files, work, "gold", params)
+    faulty = netlist(top, faulty_files, work, "gate", params)
     gate_cells = {}
     for signature in signatures(faulty).values():
         gate_cells[signature] = gate_cells.get(signature, 0) + 1
@@ -1406,7 +1408,8 @@ def sby(args):
     plain.parent.mkdir(exist_ok=True)
     plain.write_text(text)
     faulty = [str(plain) if name.endswith("/" + row["file"]) else name for name in gold]
-    ports, registers, cone = design_facts(args.top, gold, work, pathlib.Path(row["file"]).name, number, faulty)
+    ports, registers, cone = design_facts(args.top, gold, work, pathlib.Path(row["file"]).name, number, faulty,
+                                          args.param)
     proofs = ROOT / "dv" / "mutants_proofs"
     lemma = proofs / f"{row['id']}_lemma.svh"
     extra = proofs / f"{row['id']}_miter.svh"
@@ -1423,13 +1426,13 @@ def sby(args):
         miter = work / f"{kind}.sv"
         miter.write_text("\n".join(lines) + "\n")
         sources = gold + ([str(gate_file)] if kind == "miter" else []) + [str(miter)]
-        params = " ".join(f"-G {value}" for value in args.param)
         (work / f"{kind}.sby").write_text(
-            "[options]\nmode prove\n"
+            # an undecided proof after half an hour is reported as not proved
+            "[options]\nmode prove\ntimeout 1800\n"
             f"depth {args.seq}\n\n"
-            f"[engines]\n{args.engine}\n\n"
+            f"[engines]\n{args.lemma_engine if kind == 'lemma' and args.lemma_engine else args.engine}\n\n"
             "[script]\n"
-            f"read_slang {' '.join(sources)} --top mh_mutant_miter {params} -D SYNTHESIS\n"
+            f"read_slang {' '.join(sources)} --top mh_mutant_miter -D SYNTHESIS\n"
             "prep -top mh_mutant_miter\n"
             # a constant table is logic, never a memory whose contents induction leaves free
             "memory_map -rom-only\nopt_clean\n")
@@ -1464,7 +1467,10 @@ def miter_lines(args, ports, registers, cone, kind):
         # the cast lets an enumerated port take a plain vector
         connections = [f"      .{name}({{>>{{{name}}}}})" for name in inputs]
         connections += [f"      .{name}({instance}_{name})" for name in outputs]
-        lines.append(f"  {module} {instance} (\n" + ",\n".join(connections) + "\n  );")
+        # parameters of both copies, such as a reduced size
+        overrides = ", ".join(f".{key}({value})" for key, _, value in (item.partition("=") for item in args.param))
+        lines.append(f"  {module} {'#(' + overrides + ') ' if overrides else ''}{instance} (\n"
+                     + ",\n".join(connections) + "\n  );")
     lines.append("  logic started = 1'b0;")
     lines.append("  always_ff @(posedge i_clk) started <= 1'b1;")
     # with reset, the copies are compared from the cycle after the first reset on
@@ -1499,7 +1505,7 @@ PROVERS = {"eqy": eqy, "induct": induct, "sby": sby}
 def prove(args):
     """Rerun the proofs of dv/mutants_equivalent.txt: each line is id, module, prover[:options]
     and the reason; options are no-struct, deep, seq=N, blacklist=a+b and P=V, and for sby also
-    reset, differs=a+b, ignore=a+b and engine=e (words joined by +)."""
+    reset, differs=a+b, ignore=a+b, engine=e and lemma-engine=e (words joined by +)."""
     failed = []
     for line in EQUIVALENT.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
@@ -1509,7 +1515,8 @@ def prove(args):
             continue
         name, _, options = how.partition(":")
         sub = argparse.Namespace(id=row_id, top=top, seq=4, param=[], deep=False, no_struct=False,
-                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla", reset=False)
+                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla", reset=False,
+                                 lemma_engine=None)
         for option in filter(None, options.split(",")):
             key, _, value = option.partition("=")
             if key == "no-struct":
@@ -1528,6 +1535,8 @@ def prove(args):
                 sub.ignore += value.split("+")
             elif key == "engine":
                 sub.engine = value.replace("+", " ")
+            elif key == "lemma-engine":
+                sub.lemma_engine = value.replace("+", " ")
             else:
                 sub.param.append(option)
         if name not in PROVERS:
@@ -1581,6 +1590,7 @@ def main():
     m.add_argument("top")
     m.add_argument("--seq", type=int, default=4, help="k-induction depth")
     m.add_argument("--engine", default="smtbmc bitwuzla")
+    m.add_argument("--lemma-engine", help="engine of the lemma pass, when not that of the miter")
     m.add_argument("--differs", action="append", default=[], help="register left out of the state equality")
     m.add_argument("--ignore", action="append", default=[], help="output left out of the comparison")
     m.add_argument("--param", action="append", default=[], help="NAME=VALUE for the top module")
