@@ -181,7 +181,7 @@ taken while other builds shared the cores, so their run times say little.
 | Kill of 64 waiting jobs, 120-cycle memory | | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
-| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 129 caught by their test, 15 proved equivalent (4 with eqy, 7 with Yosys induction, 4 with SymbiYosys miters), 5 surviving: 2 waived (bus arbitration order) and 3 equivalent by reading but not proved, each listed with its reason in `dv/known_failures.txt` | `make mutants`, `make mutants-eqy` |
+| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 131 caught by their test, 18 proved equivalent (4 with eqy, 7 with Yosys induction, 7 with SymbiYosys miters), none surviving and none waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit, on this revision's RTL (45.5 minutes and 89 processor minutes on two cores, outside CI) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +618 ps with 20,258 cells after its kill rule (its worst path now ends at `o_bits_ready` through the killed bits) and mh_ctl +527 ps with 108,905 cells, both on this round's RTL; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_idft +1,249 ps, no failing endpoint; 1,336,677 cells, 154,236 flip-flops, 479 macros, 623,589 µm²; 33 minutes and 4.5 GB in OpenSTA (+131 ps into mh_idft before its input register) | `make synth-whole` |
@@ -193,8 +193,7 @@ taken while other builds shared the cores, so their run times say little.
 ## Known issues
 
 Release 1.0 is not claimed: the whole design is timed only before placement,
-only mh_bus, mh_crc and mh_harq have routed layouts, and three mutant rows that survive
-are not proved equivalent.
+and not every unit has a routed layout.
 
 - The whole design is timed before placement only, from the fourteen unit
   netlists linked under the glue in OpenSTA, because a flat synthesis of
@@ -239,22 +238,23 @@ are not proved equivalent.
   the stimulus that would reach it in `dv/cover/README.rst`, and some may be
   unreachable, which is not shown. One coverage exclusion in mh_rrec (a drain
   order that needs two queued blocks) rests on reasoning only.
-- 5 of the 149 mutant rows survive. Rows 39 and 154 concern the bus
-  arbitration order, which the specification leaves open, and are the two
-  waived rows. Rows 72 (demapper), 107 (decoder core) and 17 (mh_crc) are
-  equivalent by reading and not proved; each reason and attempt is in
-  `dv/known_failures.txt`. Row 17 became a survivor with this round's kill
-  rule of mh_crc: the kill mark of a queued write track is now read only
-  together with the killed state of the slot, which covers it. Seven
-  equivalences rest on Yosys `equiv_induct` and four on SymbiYosys
-  k-induction miters (`scripts/mutants.py sby`) rather than eqy or mcy,
-  because eqy treats every matched register as a free input and cannot
-  express a difference that exists only through reset or only while data is
-  invalid. Row 96 is proved for requests of at most 100 resource blocks,
-  rows 96 and 155 from the first reset on, and row 147 for every legal QPP
-  table, with the sequencer's seeded-window rule assumed (it is asserted in
-  simulation, not proved). `scripts/mutants.py` has grown to
-  about 1,600 lines, with its own expression parser for the mutant schema.
+- No mutant row survives, but seven equivalences rest on Yosys
+  `equiv_induct` and seven on SymbiYosys k-induction miters
+  (`scripts/mutants.py sby`) rather than eqy or mcy, because eqy treats every
+  matched register as a free input and cannot express a difference that
+  exists only through reset or only while data is invalid. Several are proved
+  under stated assumptions: row 96 for requests of at most 100 resource
+  blocks, rows 96 and 155 from the first reset on, row 147 for every legal QPP
+  table with the sequencer's seeded-window rule assumed (asserted in
+  simulation, not proved), row 17 under the kill rule of mh_ctl
+  (`doc/architecture.rst`, Control), which is asserted in `mh_bdm` and proved
+  on mh_ctl at two slots while what it assumes of mh_crc is asserted in
+  simulation only, and row 107 at one and two engines with small segments
+  under the order between the decoder's sequencer and datapath
+  (`doc/architecture.rst`, decoder), which `mh_tdec` asserts in every decoder
+  test except in the first cycle of a reset during a block. `make
+  mutants-eqy` reruns every proof outside CI. `scripts/mutants.py` has grown
+  to about 1,600 lines, with its own expression parser for the mutant schema.
 - Random seeds beyond the ten of `make test` ran once each. On this
   revision's RTL random_7 to random_16 and random_enc_3 to random_enc_9 passed
   (each by `make top T=<seed> NAME=<seed>`, as `make seeds` runs them).
