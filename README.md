@@ -251,7 +251,7 @@ and not every unit has a routed layout.
   on mh_ctl at two slots while what it assumes of mh_crc is asserted in
   simulation only, and row 107 at one and two engines with small segments
   under the order between the decoder's sequencer and datapath
-  (`doc/architecture.rst`, decoder), which `mh_tdec` asserts in every decoder
+  (`doc/architecture.rst`, Turbo decoder), which `mh_tdec` asserts in every decoder
   test except in the first cycle of a reset during a block. `make
   mutants-eqy` reruns every proof outside CI. `scripts/mutants.py` has grown
   to about 1,600 lines, with its own expression parser for the mutant schema.
