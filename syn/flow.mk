@@ -7,7 +7,7 @@ unit_netlist = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 GLUE_YOSYS := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
 GLUE_NETLIST := $(WHOLE)/glue.v
 
-.PHONY: synth-whole synth-glue gls gls-top gls-top-run
+.PHONY: synth-whole synth-glue gls gls-reset gls-top gls-top-run
 
 # A unit netlist is made by the unit synthesis when it is missing. One synthesis runs at a time.
 define unit_netlist_rule
@@ -76,12 +76,21 @@ gls: $(GLS_NETLIST)
 	  tail -5 sim.log
 	@grep -q "TEST PASSED" $(GLS_DIR)/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(GLS_DIR)/sim.log
 	@if [ -f dv/unit/$(GLS_TEST)/check.py ]; then $(PYTHON) dv/unit/$(GLS_TEST)/check.py $(GLS_DIR); fi
-	$(PYTHON) dv/gls/reset_tb.py $(GLS_NETLIST) $(GLS_UNIT) $(GLS_DIR)/tb_gls_reset.v
-	iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_gls_reset $(GLS_DIR)/tb_gls_reset.v $(GLS_NETLIST) \
-	  $(ASAP7_MODELS) $(GLS_DIR)/macros.sv > $(GLS_DIR)/reset_build.log 2>&1 \
-	  || (tail -30 $(GLS_DIR)/reset_build.log; exit 1)
-	vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log; grep -v "^data output" $(GLS_DIR)/reset.log
-	@grep -q "TEST PASSED" $(GLS_DIR)/reset.log
+	$(MAKE) --no-print-directory gls-reset UNIT=$(GLS_UNIT)
+
+# the reset of the netlist from X alone, with the watch rules of dv/gls/<name>.reset if present
+GLS_RESET_DIR := $(abspath $(BUILD))/gls/reset_$(patsubst mh_%,%,$(GLS_UNIT))
+GLS_RESET_RULES := $(or $(wildcard dv/gls/$(patsubst mh_%,%,$(GLS_UNIT)).reset),-)
+
+gls-reset: $(GLS_NETLIST)
+	@mkdir -p $(GLS_RESET_DIR)
+	$(PYTHON) syn/ram/check/macros.py $(GLS_RESET_DIR)/macros.sv
+	$(PYTHON) dv/gls/reset_tb.py $(GLS_NETLIST) $(GLS_UNIT) $(GLS_RESET_DIR)/tb_gls_reset.v $(GLS_RESET_RULES)
+	iverilog -g2012 -o $(GLS_RESET_DIR)/reset.vvp -s tb_gls_reset $(GLS_RESET_DIR)/tb_gls_reset.v \
+	  $(GLS_NETLIST) $(ASAP7_MODELS) $(GLS_RESET_DIR)/macros.sv > $(GLS_RESET_DIR)/build.log 2>&1 \
+	  || (tail -30 $(GLS_RESET_DIR)/build.log; exit 1)
+	vvp -n $(GLS_RESET_DIR)/reset.vvp > $(GLS_RESET_DIR)/reset.log; grep -v "^data output" $(GLS_RESET_DIR)/reset.log
+	@grep -q "TEST PASSED" $(GLS_RESET_DIR)/reset.log && ! grep -q "TEST FAILED" $(GLS_RESET_DIR)/reset.log
 
 # One top-level test (T, default qpsk_small) with the netlist of one unit in place of its RTL and
 # the rest of mh_bdm in RTL. A case with a reference run first runs that case without its fault
