@@ -8,7 +8,8 @@ RESET_CYCLES cycles of reset and SETTLE_CYCLES cycles after it. Then every outpu
 of the watched cycles (one unless the reset list sets more). A control output (handshakes, status,
 interrupts, counts, see CONTROL) that holds an X or Z bit in any of them fails the check. Data
 outputs with unknown bits in the last cycle are listed and do not fail it. An output that travels
-with a valid output of the same stem (o_err_slot beside o_err_valid) is data, whatever its name.
+with a valid output of the same stem (o_err_slot beside o_err_valid, o_done beside o_done_valid) is
+data, whatever its name.
 
 A reset list names netlist wires to watch as well, one rule a line:
 
@@ -68,6 +69,8 @@ def read_rules(path, body):
 def is_control(name, names):
     stem = name.rsplit("_", 1)[0]
     if f"{stem}_valid" in names and name != f"{stem}_valid":
+        return False
+    if f"{name}_valid" in names:
         return False
     return bool(CONTROL.search(name))
 
