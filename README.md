@@ -100,11 +100,13 @@ The specification is `doc/interface.rst`, the design is described in
   (each row behind its own run-time select in a copy of the design).
 - Layouts of `mh_bus`, `mh_crc` and `mh_harq` with the stock flow to routed
   designs that meet timing at both corners.
-- Gate-level runs on the unit netlists: a top-level test with the netlist of
-  one unit in place of its RTL (`make gls-top`) for mh_crc, mh_ctl, mh_harq,
-  mh_bus, mh_rrec, mh_eq, mh_ingress and mh_regs, each equal to its RTL run; the unit
-  tests of mh_crc, mh_eq and mh_ingress on their netlists; and every control
-  output known after reset from X on eleven netlists (`syn/README.rst`).
+- Gate-level runs on the unit netlists: the unit tests of mh_regs, mh_ctl,
+  mh_ingress, mh_fft, mh_chest, mh_eq, mh_demap, mh_rrec, mh_harq, mh_crc and
+  mh_bus pass on their netlists; a top-level test with the netlist of one
+  unit in place of its RTL (`make gls-top`) equals its RTL run for mh_crc,
+  mh_ctl, mh_harq, mh_bus, mh_rrec, mh_eq, mh_ingress, mh_regs, mh_demap and
+  mh_fft; and every control output is known after reset from X on all
+  fourteen netlists (`syn/README.rst`).
 
 ## Running
 
@@ -186,7 +188,7 @@ taken while other builds shared the cores, so their run times say little.
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64 (371,638 cells, 45,326 flip-flops and 273 macros before); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +618 ps with 20,258 cells after its kill rule (its worst path now ends at `o_bits_ready` through the killed bits) and mh_ctl +527 ps with 108,905 cells, both on this round's RTL; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_idft +1,249 ps, no failing endpoint; 1,336,677 cells, 154,236 flip-flops, 479 macros, 623,589 µm²; 33 minutes and 4.5 GB in OpenSTA (+131 ps into mh_idft before its input register) | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros (RTL before this round's kill rule); mh_harq met: setup +309.5 ps at WC, hold +9.8 ps at BC, 42,872 cells with 13 macros, 15.9 GB; no DRC violation in any; other units not laid out (known issues) | `make pnr UNIT=<module>` |
-| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on the netlists of mh_crc, mh_eq and mh_ingress in this round (mh_ctl, mh_bus, mh_harq and mh_rrec on earlier netlists); one top-level test each on the netlists of mh_crc, mh_ctl, mh_harq, mh_bus, mh_rrec, mh_eq, mh_ingress and mh_regs, equal to the RTL run; reset from X passes on eleven netlists | `make gls UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
+| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, those of mh_chest, mh_harq and mh_rrec with cycle counts that differ from the RTL run because their testbenches share one random generator between processes (equal in every line with one generator per call site, in copies not committed); a top-level test equal to the RTL run on the netlists of ten units; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME, other jobs kept off those cores) | at most 120 minutes, half an hour aimed at | 45 minutes (86 processor minutes): static checks and formal side by side 7.7, `make test` 26.2 (81 passed, 0 failed), `make mutants` 11.3; a run before it took 48 | `.ci/run` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
@@ -213,18 +215,17 @@ and not every unit has a routed layout.
   was started. Detailed routing of units of 30,000 to 45,000 cells took 15
   to 17 GB and over two hours here, so only one runs at a time.
 - The synthesized netlist does not run a top-level test: the linked design of
-  about 1.2 million cells would need about 25 GB and three hours to build in
-  Verilator (`syn/README.rst`). `make gls-top` (one unit's netlist inside the
-  RTL of the others) has not run mh_fft, mh_chest, mh_demap, mh_enc, mh_idft
-  or mh_tdec, for machine time or the size of their builds, and the
-  unit tests of mh_regs, mh_demap, mh_fft and mh_chest have not run on their
-  netlists. Several top-level netlist runs had the other units in RTL from
-  before this round's last mh_tdec, mh_idft and mh_crc_matrix changes. The
-  unit testbenches use constructs that
-  Icarus Verilog 13 rejects, so the unit test runs on the netlist in Verilator,
-  and only the reset check from unknown state runs in Icarus. The reset check
-  now treats a slot output beside a valid output as data, so `o_kill_slot` of
-  mh_ctl is no longer checked.
+  about 1.2 million cells would need about 23 GB to build in Verilator
+  (`syn/README.rst`). `make gls-top` has not run mh_chest, mh_enc, mh_idft or
+  mh_tdec (memory of the shared machine, the size of their builds), and the
+  unit tests of mh_enc, mh_idft and mh_tdec do not run on their netlists,
+  because their testbenches read internal signals that the netlists do not
+  have. The testbenches of mh_chest, mh_harq and mh_rrec draw from one shared
+  random generator in several processes, so their netlist runs differ from
+  the RTL runs in cycle counts. Netlist builds use `-O0` to stay within
+  memory, so netlist runs are slow. The unit testbenches use constructs that
+  Icarus Verilog 13 rejects, so the unit test runs on the netlist in
+  Verilator, and only the reset check from unknown state runs in Icarus.
 - The completion writer's step is proved on `mh_ctl_cpl` alone
   (`make -C dv/formal ctl_cpl_step`), not inside `mh_ctl`, and the writer's
   bound per completion is the sum of these steps, not proved as a whole. No
