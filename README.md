@@ -225,7 +225,9 @@ and not every unit has a routed layout.
   the RTL runs in cycle counts. Netlist builds use `-O0` to stay within
   memory, so netlist runs are slow. The unit testbenches use constructs that
   Icarus Verilog 13 rejects, so the unit test runs on the netlist in
-  Verilator, and only the reset check from unknown state runs in Icarus.
+  Verilator, and only the reset check from unknown state runs in Icarus. The
+  reset check treats an output beside its own valid output as data, so
+  `o_kill_slot` of mh_ctl and `o_done` of mh_enc are not checked.
 - The completion writer's step is proved on `mh_ctl_cpl` alone
   (`make -C dv/formal ctl_cpl_step`), not inside `mh_ctl`, and the writer's
   bound per completion is the sum of these steps, not proved as a whole. No
