@@ -256,7 +256,8 @@ and not every unit has a routed layout.
   under the order between the decoder's sequencer and datapath
   (`doc/architecture.rst`, Turbo decoder), which `mh_tdec` asserts in every decoder
   test except in the first cycle of a reset during a block. `make
-  mutants-eqy` reruns every proof outside CI. `scripts/mutants.py` has grown
+  mutants-eqy` reruns all 18 proofs outside CI (24 minutes on a shared
+  machine, 14 of them for row 107 at two engines). `scripts/mutants.py` has grown
   to about 1,600 lines, with its own expression parser for the mutant schema.
 - Random seeds beyond the ten of `make test` ran once each. On this
   revision's RTL random_7 to random_16 and random_enc_3 to random_enc_9 passed
