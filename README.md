@@ -184,12 +184,12 @@ taken while other builds shared the cores, so their run times say little.
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
 | Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 131 caught by their test, 18 proved equivalent (4 with eqy, 7 with Yosys induction, 7 with SymbiYosys miters), none surviving and none waived | `make mutants`, `make mutants-eqy` |
-| Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit, on this revision's RTL (45.5 minutes and 89 processor minutes on two cores, outside CI) | `make coverage` |
+| Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 99.5 % of lines or more and 97.5 % of branches or more, all 82 cover points hit, on this revision's RTL, as the test step of `.ci/run` (62 minutes on two cores with 82 tests passed; the known failure `parity_cancel` leaves no coverage data and is left out of the figures) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +477 ps with 286,097 cells, 26,949 flip-flops and 277 macros on this round's RTL (+472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64, and 371,638 cells, 45,326 flip-flops and 273 macros before that); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +618 ps with 20,258 cells after its kill rule (its worst path now ends at `o_bits_ready` through the killed bits) and mh_ctl +527 ps with 108,905 cells, both on this round's RTL; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_idft +1,249 ps, no failing endpoint; 1,336,677 cells, 154,236 flip-flops, 479 macros, 623,589 µm²; 33 minutes and 4.5 GB in OpenSTA (+131 ps into mh_idft before its input register) | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | mh_bus met: setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells; mh_crc met: setup +215.8 ps at WC, hold +4.4 ps at BC, 22,577 cells with 7 macros (RTL before this round's kill rule); mh_harq met: setup +309.5 ps at WC, hold +9.8 ps at BC, 42,872 cells with 13 macros, 15.9 GB; no DRC violation in any; other units not laid out (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, those of mh_chest, mh_harq and mh_rrec with cycle counts that differ from the RTL run because their testbenches share one random generator between processes (equal in every line with one generator per call site, in copies not committed); a top-level test equal to the RTL run on the netlists of ten units; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
-| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME, other jobs kept off those cores) | at most 120 minutes, half an hour aimed at | 45 minutes (86 processor minutes): static checks and formal side by side 7.7, `make test` 26.2 (81 passed, 0 failed), `make mutants` 11.3; a run before it took 48 | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 62 minutes (114 processor minutes) on a shared machine whose other jobs also ran on those two cores: lint, elaboration, models and RAM views 1 to 2.5 each and formal 15.8, side by side with the test step; `make coverage` 61.9 (82 passed, 0 failed, one known failure); `make mutants` 16.5 beside it (131 caught, 18 proved, none surviving) | `.ci/run` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
@@ -331,7 +331,8 @@ and not every unit has a routed layout.
   the coincidence, because each `PARITY_INJECT` arm poisons the next staging
   write and neither those writes nor the drain show at the ports. Only the
   decoder unit test runs with `+ram_check_init`.
-- `.ci/run` takes about 45 minutes on two cores, within the 120-minute limit
-  of a CI run but above the half hour aimed at, and `make test` alone takes 26 minutes there. It has
-  not been timed on eight cores in this round (estimated at about 20 minutes
-  from processor times).
+- `.ci/run` takes 62 minutes on two cores with coverage as its test step,
+  within the 120-minute limit of a CI run and the 75 minutes set for a
+  two-core machine, but above the half hour aimed at. That run shared its two
+  cores with other jobs of the machine, and the processor time gives a floor
+  of about 56 minutes.
