@@ -98,8 +98,9 @@ The specification is `doc/interface.rst`, the design is described in
   protocol models run in rumur.
 - 149 deliberate one-line faults across every unit, run as a mutant schema
   (each row behind its own run-time select in a copy of the design).
-- Layouts of `mh_bus`, `mh_crc` and `mh_harq` with the stock flow to routed
-  designs that meet timing at both corners.
+- Layouts of `mh_bus`, `mh_crc` and `mh_harq`, and of the decoder's
+  `mh_tdec_input` and `mh_tdec_setup` laid out alone, with the stock flow to
+  routed designs that meet timing at both corners.
 - Gate-level runs on the unit netlists: the unit tests of mh_regs, mh_ctl,
   mh_ingress, mh_fft, mh_chest, mh_eq, mh_demap, mh_rrec, mh_harq, mh_crc and
   mh_bus pass on their netlists; a top-level test with the netlist of one
