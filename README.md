@@ -143,6 +143,8 @@ each step and each test prints its wall and processor seconds.
 | `make synth-whole` | the glue of `mh_bdm` with the units as black boxes, linked with the unit netlists in OpenSTA |
 | `make pnr UNIT=<module>` | the stock flow from the RTL to the routed design, then the layout summary of both corners |
 | `make gls UNIT=<module>` | the unit's test on its synthesized netlist, and the reset check of the netlist from unknown state in Icarus |
+| `make gls-reset UNIT=<module>` | the reset check of the netlist from unknown state alone |
+| `make gls-top UNIT=<module> T=<test>` | one top-level case with the unit's netlist in place of its RTL, checked against the model as the RTL run is |
 | `bash syn/ram/check/run.sh` | the RAM synthesis views against a reference memory |
 
 A top-level case is written by the reference model (`dv/model/mkcase.py`) and
