@@ -193,6 +193,7 @@ taken while other builds shared the cores, so their run times say little.
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met, every net routed and no DRC violation: mh_bus (setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells), mh_crc (+199.6 and +15.5 ps, 23,049 cells, 7 macros, this round's RTL), mh_harq (+309.5 and +9.8 ps, 42,872 cells, 13 macros), and the decoder's sub-modules mh_tdec_input (+250.4 and +4.0 ps, 5,648 cells, 12 macros) and mh_tdec_setup (+1,002.9 and +12.7 ps, 3,561 cells); routed with a hold miss: the reduced mh_idft (setup +194.0 ps, hold -9.2 ps at BC at 15 endpoints, 41,382 cells, 16 macros, 18.8 GB); the other units and sub-modules not finished (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, those of mh_chest, mh_harq and mh_rrec with cycle counts that differ from the RTL run because their testbenches share one random generator between processes (equal in every line with one generator per call site, in copies not committed); a top-level test equal to the RTL run on the netlists of ten units; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 62 minutes (114 processor minutes) on a shared machine whose other jobs also ran on those two cores: lint, elaboration, models and RAM views 1 to 2.5 each and formal 15.8, side by side with the test step; `make coverage` 61.9 (82 passed, 0 failed, one known failure); `make mutants` 16.5 beside it (131 caught, 18 proved, none surviving) | `.ci/run` |
+| `.ci/run` on eight cores (`JOBS=8`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 20 minutes (102 processor minutes) on the same shared machine, with two layouts routing beside it: formal 4.8 beside the static checks, `make coverage` 19.6 (82 passed, 0 failed, one known failure), `make mutants` 5.0 beside it | `.ci/run` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
@@ -343,6 +344,7 @@ and not every unit has a routed layout.
   decoder unit test runs with `+ram_check_init`.
 - `.ci/run` takes 62 minutes on two cores with coverage as its test step,
   within the 120-minute limit of a CI run and the 75 minutes set for a
-  two-core machine, but above the half hour aimed at. That run shared its two
+  two-core machine, but above the half hour aimed at, which it meets on
+  eight cores (20 minutes). That run shared its two
   cores with other jobs of the machine, and the processor time gives a floor
   of about 57 minutes.
