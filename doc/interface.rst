@@ -547,6 +547,22 @@ its code blocks were decoded.
      - ALL_ZERO
      - a code block had no non-zero soft value and was reported failed
 
+A job gets one status. A descriptor whose read returned an error completes
+DESC_ERROR, and any other rejected descriptor takes ILLEGAL or PROCESS_BUSY in
+the order of the checks given in section Descriptor. An admitted job takes the
+status of the first kill request registered for it, or of its result when that
+is reported first, and a later event does not change it. A passed deadline
+counts once the deadline sweep has registered its kill request (Completion
+bound). Kill requests for one job that are registered at the same clock edge
+rank in this order: ABORTED, FRONT_END_ERROR, PARITY_ERROR of the staging
+memory, the decoder's own report (DECODER_TIMEOUT before PARITY_ERROR), then
+LATE. A kill request registered at the clock edge at which the job's result is
+reported decides the status over that result. A decode job ended by its result
+is OUTPUT_ERROR when one of its output writes was answered with an error, else
+CRC_FAIL when its TB CRC failed or ALL_ZERO is set, else OK. An encode job ended
+by the encoder is INPUT_ERROR or OUTPUT_ERROR after its first bus error on a
+read or on a write, INPUT_ERROR when both come in one cycle, and OK otherwise.
+
 Rings
 -----
 
@@ -1328,12 +1344,13 @@ Concurrent requests
   ring still go to the FFT.
 * ``ABORT`` kills every job of the carrier that holds a slot in the cycle
   after the write's ``BVALID`` is first asserted, each with ABORTED. A
-  descriptor admitted after that cycle is not affected, even when it was
-  fetched before the write. A job whose deadline passed less than one
-  sweep of the slot table (N + 1 = 65 cycles, see Completion bound) before the
-  write may complete LATE or ABORTED, because the deadline sweep registers a
-  passed deadline up to that late. A job whose deadline passed earlier
-  completes LATE.
+  descriptor admitted in that cycle or later is not affected, even when it was
+  fetched before the write. A job that has already ended, by its result or by
+  an earlier kill request, keeps its status. A job whose deadline passed less
+  than one sweep of the slot table (N + 1 = 65 cycles, see Completion bound)
+  before the write may complete LATE or ABORTED, because the deadline sweep
+  registers a passed deadline up to that late. A job whose deadline passed
+  earlier completes LATE.
 * A read and a write of one register: a read whose address is taken in the
   same cycle as the write's address and data, or earlier, returns the value
   before the write, and a read taken in a later cycle returns the value after
