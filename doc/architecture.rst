@@ -341,6 +341,11 @@ step, and a realignment register per bank takes the group of four that
 straddles two banks when M is not a multiple of 4. In both half-iterations
 every engine reads its own bank at offset ``t``, so each memory sees at most
 one address per cycle, and the load never writes the buffer being decoded.
+The last beat of a block carries its four tail steps (``K`` to ``K + 3``). They
+are not written to the memory but kept per buffer in a register of twelve soft
+values, which the setup of the block reads for the tail metric. The register is
+built from flip-flops and has no parity, so ``PARITY_INJECT`` of the decoder
+input memory never reaches the tail.
 
 The interleaved half-iteration also needs ``ys(pi(i))``, at another offset in
 the same cycle, which a single-port memory cannot give. The first

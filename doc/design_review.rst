@@ -12,8 +12,9 @@ handshakes and the decoder below 16 engines) and from the closure of the
 functional findings. C18 to C20 come from a check of the RTL against the
 specification's register, concurrency and completion-bound sections, and C22
 to C24 from a check of every register, descriptor and completion field of the
-specification against the RTL and the register header, and C25 from a monitor
-of the kill cases. The last column
+specification against the RTL and the register header, C25 from a monitor
+of the kill cases, and C26 from a second such check before the release. The
+last column
 names the test or run that covers each case, or says that none does yet.
 
 .. list-table::
@@ -209,8 +210,8 @@ names the test or run that covers each case, or says that none does yet.
    * - C10
      - The decoder input memory holds 16 x 96 words of four steps, 6,144 steps, so the four tail steps of K = 6,144 (twelve soft values that drive the last engine's segment end) have no stated place or parity.
      - minor
-     - Open: the decoder section does not yet say where the tail steps are held and whether they carry parity.
-     - none yet
+     - The architecture's decoder section now states it. The last beat of a block carries the four tail steps, which are kept per input buffer in a flip-flop register read by the block's setup, not in the memory, and have no parity, so no parity injection reaches them.
+     - none needed for the statement; the tail register serves every block of ``make unit T=tdec``, whose decisions are compared with the fixed-point model
    * - C11
      - With the legal table ``f1 = 385``, ``f2 = 384`` the bound ``M + 2W + 32`` per half-iteration holds only if the forward prologue window is read top-down, chasing the backward writes; ascending reads cost ``M + 3W + p``, 6,144 cycles per block.
      - minor
@@ -275,7 +276,7 @@ names the test or run that covers each case, or says that none does yet.
      - ``PARITY_INJECT`` written with bit 8 in the cycle in which an injected write clears it: the write wins, bit 8 reads 1, but no injection is handed over, because a new one starts only when bit 8 rises. A test that waits for bit 8 to clear then waits for ever. A write of bit 8 to 0, or of another memory, after arming neither cancels nor moves the injection that the memory already holds.
      - minor
      - None in the RTL, since the register only serves tests. The specification (Concurrent requests) now gives these outcomes and requires the host to arm one injection at a time and wait for bit 8 to clear before it writes the register again.
-     - none: no test writes ``PARITY_INJECT`` in the cycle of the injected write or while an injection is held
+     - ``make top T=parity_cancel`` writes bit 8 back to 0, and moves an arm to memory 3, while each memory holds its injection. The held injection poisons the next job, as stated here, and the case, which expects the write to cancel it, is a known failure. No test writes the register in the cycle of the injected write.
    * - C24
      - A descriptor that breaks an ILLEGAL rule on a process owned by another job, a carrier abort written while a descriptor of that carrier is being admitted, and a register read taken in the same cycle as a write of that register had no stated outcome. The RTL checks every rule but the stored ``TB_SIZE`` before the process is looked up, and the abort kills only the jobs that hold a slot in the cycle after the write's ``BVALID`` is first asserted.
      - minor
@@ -286,3 +287,8 @@ names the test or run that covers each case, or says that none does yet.
      - minor
      - The busy bit is taken from the block's slot that the kill check also uses.
      - no test observes the cycle; found by a monitor of the kill cases of the top level (``make top T=abort_writeback`` and six others); ``make unit T=tdec``, ``T=tdec_seq`` and the kill cases ran after the fix
+   * - C26
+     - A decode job of two or more code blocks of K = 6,144 whose first output write of code block 0 is answered with an error. mh_crc holds the error until the write response of the job's last burst and reports the result only then, so the later code blocks are still decoded and written, and the completion comes roughly one block decode (5,703 cycles at six iterations) after the error. The requirements allow 4,000 cycles after an injected bus error, and the specification (Decoded output) ends the job once every write it has already issued has been answered.
+     - serious
+     - Open. Ending the job on the error, as the architecture's control table (output write error, kill after responses) and mh_enc for an encode job do, would meet the bound. The specification keeps its rule. Found by reading ``mh_crc``, with no run.
+     - none yet: ``make top T=output_error`` has one code block, so its error comes with the job's last burst
