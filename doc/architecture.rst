@@ -77,9 +77,11 @@ Units
 
 Shared blocks are the RAM wrappers (``mh_ram_sp``, ``mh_ram_1r1w``), the
 FIFO (``mh_fifo``) and the CRC engine. The CRC update matrix for 16 bits per
-cycle is computed by ``mh_crc_matrix`` when a polynomial register changes and
-held in flip-flops, so the per-cycle path of ``mh_crc_engine`` is a short XOR
-tree. Types, descriptor and completion layouts and status codes live in
+cycle is computed by ``mh_crc_matrix`` when a polynomial or start value
+register changes and held in flip-flops, so the per-cycle path of
+``mh_crc_engine`` is a short XOR tree. A change during the 16-step pass starts
+the pass again, so every value is in use 18 cycles after the last register
+update (``a_settle_bound``). Types, descriptor and completion layouts and status codes live in
 ``mh_pkg``.
 
 Front end
