@@ -622,7 +622,8 @@ rejected one is completed at once. An admitted job takes a slot and acquires
 its process. A job is dispatched to mh_chest and, in the same order, to
 mh_rrec when its subframe is complete in the RE store, oldest subframe end
 first. Behind mh_chest code blocks stay in order. Completions are written in
-the order jobs finish.
+the order in which they are queued, rejections and ended jobs alternately, and
+the ended jobs round-robin by slot.
 
 An encode job takes a slot but no process and waits for no subframe. A second
 dispatcher beside the front-end one hands encode jobs to mh_enc in admission

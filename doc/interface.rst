@@ -580,8 +580,14 @@ slot and touches no process. Clearing ``CTRL.ENABLE`` stops new reads. The
 reads already issued, at most four, still return, advance ``DESC_CONS`` and
 are admitted or rejected as usual.
 
-Completions take ring entries in the order in which jobs finish, each the
-entry after the previous one. A completion is written only while its entry
+Completions take ring entries in the order in which they are queued, each the
+entry after the previous one. A rejected descriptor is queued as it is
+rejected. A job is queued by the completion builder, which takes one job at a
+time once the job has ended and no unit holds its slot, round-robin by slot
+number from the slot it took last (Order of service at 64 slots). A rejection
+and a job that wait together are queued alternately. Jobs that end close
+together can therefore take entries in another order than the one in which
+they ended. A completion is written only while its entry
 does not hold a completion that the host has not consumed. The writer holds up
 to four completions and their writes can be outstanding together, so an entry
 past ``CPL_PROD`` may already hold its completion, or be written again after
@@ -592,8 +598,11 @@ repeated up to four times, five writes in all. When the fifth fails, the
 completion ring halts with every held completion kept, ``STATUS.CPL_HALTED``
 and ``IRQ_STATUS.CPL_HALT`` are set, and ``CTRL.RESUME`` restarts the writes
 of the held completions. A completion whose fifth write failed then starts a
-new count of five. ``RESUME`` written while the ring is not halted has no
-effect.
+new count of five, and the other held completions keep their counts. ``RESUME``
+written while the ring is not halted has no effect. A ``RESUME`` write whose
+``BVALID`` is first asserted in the cycle in which a fifth write of a held
+completion fails has no effect either, and the ring stays halted until the
+next ``RESUME``.
 
 The base and size registers of both rings must be written before
 ``CTRL.ENABLE`` is first set after reset, with ``n`` from 1 to 12. The indices
@@ -612,7 +621,7 @@ An admitted decode job takes a job slot and acquires its HARQ process. It
 waits until the RE store holds its whole subframe, then jobs enter the front
 end one at a time, oldest subframe end first and in ring order among jobs of
 one subframe. From the front end on, code blocks stay in order. Completions
-are written in the order in which jobs finish.
+are written in the order in which they are queued (see Rings).
 
 The RE store keeps the two newest subframes of each carrier. A job whose
 subframe is older than both is LATE at once. ``SUBFRAME`` is compared modulo
