@@ -1387,7 +1387,10 @@ Concurrent requests
   fetch. It must stay below ``2^(n+1)`` and at most the ring size ahead of
   ``DESC_CONS``. Other values are not checked and make the block read entries
   that were not posted.
-  ``CPL_CONS`` may be written at any time and frees entries at once.
+* ``CPL_CONS`` may be written at any time and frees entries at once. It must
+  stay below ``2^(n+1)`` and move forward only over entries up to
+  ``CPL_PROD``. Other values are not checked, and the block may then write
+  over entries that the host has not read, or stop writing completions.
 * Host process commands and job accesses to one entry are taken in the order
   they reach the process table, with the outcomes given above. A command
   written while ``PROC_STATUS.BUSY`` is set is dropped.
