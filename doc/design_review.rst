@@ -290,5 +290,5 @@ names the test or run that covers each case, or says that none does yet.
    * - C26
      - A decode job of two or more code blocks of K = 6,144 whose first output write of code block 0 is answered with an error. mh_crc holds the error until the write response of the job's last burst and reports the result only then, so the later code blocks are still decoded and written, and the completion comes roughly one block decode (5,703 cycles at six iterations) after the error. The requirements allow 4,000 cycles after an injected bus error, and the specification (Decoded output) ends the job once every write it has already issued has been answered.
      - serious
-     - Open. Ending the job on the error, as the architecture's control table (output write error, kill after responses) and mh_enc for an encode job do, would meet the bound. The specification keeps its rule. Found by reading ``mh_crc``, with no run.
+     - Open. Ending the job on the error, as the architecture's control table (output write error, kill after responses) and mh_enc for an encode job do, would meet the bound. The specification keeps its rule. Found by reading ``mh_crc`` and its unit test, which expects a job of 15,000 bits (C = 3) with an error on its third burst to write every later burst before its result. No run measures the delay.
      - none yet: ``make top T=output_error`` has one code block, so its error comes with the job's last burst
