@@ -81,8 +81,8 @@ cycle is computed by ``mh_crc_matrix`` when a polynomial or start value
 register changes and held in flip-flops, so the per-cycle path of
 ``mh_crc_engine`` is a short XOR tree. A change during the 16-step pass starts
 the pass again, so every value is in use 18 cycles after the last register
-update (``a_settle_bound``). Types, descriptor and completion layouts and status codes live in
-``mh_pkg``.
+update (``a_settle_bound``). Types, descriptor and completion layouts and
+status codes live in ``mh_pkg``.
 
 Front end
 ---------

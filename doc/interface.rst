@@ -587,11 +587,11 @@ time once the job has ended and no unit holds its slot, round-robin by slot
 number from the slot it took last (Order of service at 64 slots). A rejection
 and a job that wait together are queued alternately. Jobs that end close
 together can therefore take entries in another order than the one in which
-they ended. A completion is written only while its entry
-does not hold a completion that the host has not consumed. The writer holds up
-to four completions and their writes can be outstanding together, so an entry
-past ``CPL_PROD`` may already hold its completion, or be written again after
-an error. ``CPL_PROD`` advances in ring order, over an entry only after the
+they ended. A completion is written only while its entry does not hold a
+completion that the host has not consumed. The writer holds up to four
+completions and their writes can be outstanding together, so an entry past
+``CPL_PROD`` may already hold its completion, or be written again after an
+error. ``CPL_PROD`` advances in ring order, over an entry only after the
 write of that entry was answered OKAY, and the host reads only the entries
 from ``CPL_CONS`` up to ``CPL_PROD``. A write answered with an error is
 repeated up to four times, five writes in all. When the fifth fails, the
