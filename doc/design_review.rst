@@ -5,17 +5,17 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was fixed before the RTL was written. A second review of
 the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C25 come from a
+decoder and of the memory rule added D1 to D5. The cases C1 to C26 come from a
 review of the later changes (the inverse DFT hand-off, the CRC start values,
 the decoder input memory on one-port macros, the hold rule of the internal
 handshakes and the decoder below 16 engines) and from the closure of the
 functional findings. C18 to C20 come from a check of the RTL against the
-specification's register, concurrency and completion-bound sections, and C22
-to C24 from a check of every register, descriptor and completion field of the
-specification against the RTL and the register header, C25 from a monitor
-of the kill cases, and C26 from a second such check before the release. The
-last column
-names the test or run that covers each case, or says that none does yet.
+specification's register, concurrency and completion-bound sections, C22 to
+C24 from a check of every register, descriptor and completion field of the
+specification against the RTL and the register header, C25 from a monitor of
+the kill cases, and C26 from a second such check before the release. The last
+column names the test or run that covers each case, or says that none does
+yet.
 
 .. list-table::
    :header-rows: 1
