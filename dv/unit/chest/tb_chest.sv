@@ -5,6 +5,36 @@ module tb_chest;
   localparam int MAX_JOBS = 16;
   localparam int WATCHDOG = 600000;
 
+  // Every process draws from its own generator, because processes that run in the same time step
+  // are ordered differently in the netlist build and would otherwise take other draws.
+  class random_source;
+    local longint unsigned state;
+
+    function new(input int unsigned seed, input int unsigned stream);
+      state = {seed, stream};
+    endfunction
+
+    // splitmix64
+    function longint unsigned next();
+      longint unsigned mixed;
+      state += 64'h9e37_79b9_7f4a_7c15;
+      mixed = state;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return mixed ^ (mixed >> 31);
+    endfunction
+
+    function int range(input int low, input int high);
+      longint unsigned span;
+      span = 64'(high - low) + 1;
+      return low + int'(next() % span);
+    endfunction
+
+    function int unsigned word();
+      return 32'(next() >> 32);
+    endfunction
+  endclass
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic bin_valid;
@@ -44,6 +74,16 @@ module tb_chest;
   int trials;
 
   always #1 clk = ~clk;
+
+  // one generator for the output ready, one for the bin feed
+  random_source ready_random;
+  random_source feed_random;
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    ready_random = new(seed, 1);
+    feed_random  = new(seed, 2);
+  end
 
   mh_chest u_dut (
       .i_clk(clk),
@@ -86,7 +126,7 @@ module tb_chest;
   // outputs to files for check.py, with the cycle of each
   always @(posedge clk) begin
     if (rst_n) begin
-      re_ready <= ($urandom_range(0, 3) != 0);
+      re_ready <= (ready_random.range(0, 3) != 0);
       if (re_valid && re_ready) begin
         $fdisplay(fd_re, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
                   re.slot, re.symbol, re.first, re.last, re.last_job, int'(out_y_re),
@@ -145,13 +185,13 @@ module tb_chest;
   function automatic bin_t idle_payload(input bin_t held);
     bin_t junk;
     junk = held;
-    junk.subframe = held.subframe + SF_W'($urandom_range(1, 7));
-    junk.symbol = SYM_W'($urandom_range(0, 13));
-    junk.bad = 1'($urandom_range(0, 1));
+    junk.subframe = held.subframe + SF_W'(feed_random.range(1, 7));
+    junk.symbol = SYM_W'(feed_random.range(0, 13));
+    junk.bad = 1'(feed_random.range(0, 1));
     junk.first = 1'b1;
-    junk.last = 1'($urandom_range(0, 1));
-    junk.re = RE_W'($urandom());
-    junk.im = RE_W'($urandom());
+    junk.last = 1'(feed_random.range(0, 1));
+    junk.re = RE_W'(feed_random.word());
+    junk.im = RE_W'(feed_random.word());
     return junk;
   endfunction
 
@@ -164,7 +204,7 @@ module tb_chest;
       bin_valid <= 1'b1;
       bin <= bin_list[i];
       @(posedge clk);
-      gap = $urandom_range(0, 20);
+      gap = feed_random.range(0, 20);
       if (bin_list[i].last && gap > 10) begin
         bin_valid <= 1'b0;
         bin <= idle_payload(bin_list[i]);
