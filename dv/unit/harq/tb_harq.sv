@@ -8,9 +8,53 @@ module tb_harq;
   localparam logic [23:0] HARQ_STRIDE = 24'(4 * CB_BYTES);
   localparam logic [31:0] HARQ_SIZE = 32'(N_PROCESSES) * 32'(HARQ_STRIDE);
 
+  // Every process draws from its own generator, because processes that run in the same time step
+  // are ordered differently in the netlist build and would otherwise take other draws.
+  class random_source;
+    local longint unsigned state;
+
+    function new(input int unsigned seed, input int unsigned stream);
+      state = {seed, stream};
+    endfunction
+
+    // splitmix64
+    function longint unsigned next();
+      longint unsigned mixed;
+      state += 64'h9e37_79b9_7f4a_7c15;
+      mixed = state;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return mixed ^ (mixed >> 31);
+    endfunction
+
+    function int range(input int low, input int high);
+      longint unsigned span;
+      span = 64'(high - low) + 1;
+      return low + int'(next() % span);
+    endfunction
+
+    function int unsigned word();
+      return 32'(next() >> 32);
+    endfunction
+  endclass
+
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
   always #1 i_clk = ~i_clk;
+
+  // one generator each for the read channel, the write channels, the decoder ready and the blocks
+  random_source read_random;
+  random_source write_random;
+  random_source decoder_random;
+  random_source block_random;
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    read_random = new(seed, 1);
+    write_random = new(seed, 2);
+    decoder_random = new(seed, 3);
+    block_random = new(seed, 4);
+  end
 
   // dut ports
   logic stg_valid;
@@ -176,7 +220,7 @@ module tb_harq;
       rd_q.delete();
       outstanding = 0;
     end else begin
-      ar_ready <= $urandom_range(0, 3) != 0;
+      ar_ready <= read_random.range(0, 3) != 0;
       if (ar_valid && ar_ready) begin
         rd_q.push_back('{beat: longint'(ar_addr >> 5), len: int'(ar_len) + 1,
                        due: cycle + R_LATENCY});
@@ -223,8 +267,8 @@ module tb_harq;
       b_err.delete();
       w_count = 0;
     end else begin
-      aw_ready <= $urandom_range(0, 2) != 0;
-      w_ready  <= $urandom_range(0, 3) != 0;
+      aw_ready <= write_random.range(0, 2) != 0;
+      w_ready  <= write_random.range(0, 3) != 0;
       if (aw_valid && aw_ready) begin
         aw_q.push_back('{beat: longint'(aw_addr >> 5), len: int'(aw_len) + 1});
         n_aw++;
@@ -257,7 +301,7 @@ module tb_harq;
     end
   end
 
-  always @(posedge i_clk) dec_ready <= $urandom_range(0, 4) != 0;
+  always @(posedge i_clk) dec_ready <= decoder_random.range(0, 4) != 0;
 
   // expected decoder stream; a restart goes back to the start of the block
   int exp_vals[$];
@@ -353,8 +397,8 @@ module tb_harq;
     nb   = (k + 4 + 13) / 14;
     for (int t = 0; t < k + 4; t++) begin
       for (int p = 0; p < 3; p++) begin
-        sums[t][p] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 1800) - 900 :
-            $urandom_range(0, 60) - 30;
+        sums[t][p] = block_random.range(0, 3) == 0 ? block_random.range(-900, 900) :
+            block_random.range(-30, 30);
         comb[t][p] = saturate(sums[t][p] + (combine ? stored_value(base, t, p) : 0));
       end
     end
