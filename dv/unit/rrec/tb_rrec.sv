@@ -10,6 +10,36 @@ module tb_rrec;
   localparam int LATE_KILL = 40;
   localparam int KILL_QUEUE = 16;
 
+  // Every process draws from its own generator, because processes that run in the same time step
+  // are ordered differently in the netlist build and would otherwise take other draws.
+  class random_source;
+    local longint unsigned state;
+
+    function new(input int unsigned seed, input int unsigned stream);
+      state = {seed, stream};
+    endfunction
+
+    // splitmix64
+    function longint unsigned next();
+      longint unsigned mixed;
+      state += 64'h9e37_79b9_7f4a_7c15;
+      mixed = state;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return mixed ^ (mixed >> 31);
+    endfunction
+
+    function int range(input int low, input int high);
+      longint unsigned span;
+      span = 64'(high - low) + 1;
+      return low + int'(next() % span);
+    endfunction
+
+    function int unsigned word();
+      return 32'(next() >> 32);
+    endfunction
+  endclass
+
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
 
@@ -79,6 +109,16 @@ module tb_rrec;
   );
 
   always #1 i_clk = ~i_clk;
+
+  // one generator for the output ready, one for the drivers
+  random_source ready_random;
+  random_source driver_random;
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    ready_random  = new(seed, 1);
+    driver_random = new(seed, 2);
+  end
 
   // job list
   int n_jobs = 0;
@@ -273,8 +313,13 @@ module tb_rrec;
 
   // output ready with optional back-pressure; a block of a job armed part way through is taken
   // one cycle in four, so that a beat waits when the drain finds the error, and ready stays low
-  // from that error until the late kill
-  always @(posedge i_clk) ready_r <= stall_mode ? ($urandom_range(0, 2) != 0) : 1'b1;
+  // from that error until the late kill. The draw is made in every cycle, so that the sequence
+  // does not depend on the cycle in which the driver sets stall_mode.
+  always @(posedge i_clk) begin
+    int draw;
+    draw = ready_random.range(0, 2);
+    ready_r <= !stall_mode || draw != 0;
+  end
   assign stg_ready = !sweep_hold && (job_stall_slot(int'(stg_hdr.slot)) == 2 ||
       ((job_inject_slot(int'(stg_hdr.slot)) > 1 ? cycle % 4 == 0 : ready_r) &&
        !u_dut.drain_parity_err && late_count == 0 &&
@@ -483,7 +528,7 @@ module tb_rrec;
       g.slot = SLOT_W'(slot);
       g.count = 4'd2;
       g.last_job = n + 2 == e;
-      for (int i = 0; i < 2; i++) g.llr[i] = 6'($urandom_range(0, 63));
+      for (int i = 0; i < 2; i++) g.llr[i] = 6'(driver_random.range(0, 63));
       llr_valid <= 1'b1;
       llr <= g;
       @(posedge i_clk);
@@ -703,7 +748,7 @@ module tb_rrec;
         g.last_job = n + job_qm[j] == job_total[j];
         for (int i = 0; i < job_qm[j]; i++) g.llr[i] = llr_mem[pos+i];
         pos += job_qm[j];
-        if (job_stall[j] != 0 && $urandom_range(0, 3) == 0) begin
+        if (job_stall[j] != 0 && driver_random.range(0, 3) == 0) begin
           llr_valid <= 1'b0;
           @(posedge i_clk);
         end
