@@ -10,8 +10,9 @@ module tb_rrec;
   localparam int LATE_KILL = 40;
   localparam int KILL_QUEUE = 16;
 
-  // Every process draws from its own generator, because processes that run in the same time step
-  // are ordered differently in the netlist build and would otherwise take other draws.
+  // Every process draws from a seeded generator of its own, so that its draws depend neither on
+  // the order in which processes run nor on other users of the simulator's shared generator,
+  // which can differ between the RTL and the netlist builds.
   class random_source;
     local longint unsigned state;
 
