@@ -43,6 +43,7 @@ module mh_tb_dram
     int                    len;
     longint                due;
     bit                    err;
+    longint                taken;
   } burst_t;
 
   typedef struct {
@@ -101,6 +102,15 @@ module mh_tb_dram
     longint cycle;
   } request_t;
   request_t requests[$];
+
+  // read bursts in the order their last beat was handed over, with that cycle
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int len;
+    longint taken;
+    longint cycle;
+  } return_t;
+  return_t read_returns[$];
 
   initial begin
     o_arready = 1'b0;
@@ -240,6 +250,17 @@ module mh_tb_dram
     return -1;
   endfunction
 
+  // last beat of the first read burst taken after a cycle that touches an address range, -1 if
+  // it has not returned
+  function automatic longint read_return(input logic [AXI_ADDR_W-1:0] low,
+                                         input logic [AXI_ADDR_W-1:0] high, input longint after);
+    foreach (read_returns[i])
+    if (read_returns[i].taken > after && read_returns[i].addr < high &&
+        read_returns[i].addr + AXI_ADDR_W'((read_returns[i].len + 1) * BEAT_BYTES) > low)
+      return read_returns[i].cycle;
+    return -1;
+  endfunction
+
   // latency of one burst, drawn between the two settings when a range is given
   function automatic longint burst_latency();
     if (latency_max > latency) return longint'(latency + int'($urandom_range(latency_max - latency)));
@@ -307,6 +328,7 @@ module mh_tb_dram
         burst.len  = int'(i_arlen);
         burst.due  = cycle + burst_latency();
         burst.err  = take_error(1'b0, i_araddr, int'(i_arlen));
+        burst.taken = cycle;
         read_queue.push_back(burst);
         request_cycles[i_araddr[AXI_ADDR_W-1:5]].push_back(cycle);
         requests.push_back('{addr: i_araddr, len: int'(i_arlen), is_write: 1'b0, cycle: cycle});
@@ -319,6 +341,7 @@ module mh_tb_dram
         burst.len  = int'(i_awlen);
         burst.due  = 0;
         burst.err  = take_error(1'b1, i_awaddr, int'(i_awlen));
+        burst.taken = cycle;
         write_queue.push_back(burst);
         request_cycles[i_awaddr[AXI_ADDR_W-1:5]].push_back(cycle);
         requests.push_back('{addr: i_awaddr, len: int'(i_awlen), is_write: 1'b1, cycle: cycle});
@@ -358,6 +381,8 @@ module mh_tb_dram
         end
         if (read_beat == read_queue[0].len) begin
           if (read_queue[0].err) stat_read_errors++;
+          read_returns.push_back('{addr: read_queue[0].addr, len: read_queue[0].len,
+                                   taken: read_queue[0].taken, cycle: cycle});
           void'(read_queue.pop_front());
           read_beat = 0;
         end else read_beat++;

@@ -448,6 +448,15 @@ module tb_mh_bdm #(
   longint post_cycle[int];
   longint deadline_cycle[int];
   longint abort_cycle[N_CARRIERS] = '{default: -1};
+  longint abort_taken_cycle[N_CARRIERS] = '{default: -1};
+  longint abort_bvalid_cycle[N_CARRIERS] = '{default: -1};
+  int fetch_across_abort[int];
+  int line_index[int];
+  longint poke_cycle[int];
+  int same_cycle_pairs = 0;
+  int same_cycle_sweeps = 0;
+  int same_cycle_wanted = 0;
+  logic [31:0] table_written[string][int];
   logic [31:0] abort_time[N_CARRIERS];
   longint arm_cycle = -1;
   longint marker_cycles[N_CARRIERS][$];
@@ -505,10 +514,15 @@ module tb_mh_bdm #(
     axil_read_at(addr, data, ar_cycle);
   endtask
 
-  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data);
+  // taken_cycle is the cycle in which address and data were both taken, bvalid_cycle the first
+  // cycle with the response offered
+  task automatic axil_write_at(input logic [15:0] addr, input logic [31:0] data,
+                               output longint taken_cycle, output longint bvalid_cycle);
     longint start;
     bit aw_done;
     bit w_done;
+    taken_cycle  = -1;
+    bvalid_cycle = -1;
     while (axil_write_busy) @(posedge clk);
     axil_write_busy = 1'b1;
     start = tb_cycle;
@@ -535,6 +549,7 @@ module tb_mh_bdm #(
       axil_awvalid <= !aw_done && (axil_awvalid || !stall());
       axil_wvalid  <= !w_done && (axil_wvalid || !stall());
     end while (!(aw_done && w_done));
+    taken_cycle = tb_cycle;
 
     axil_bready <= !stall();
     do begin
@@ -545,6 +560,7 @@ module tb_mh_bdm #(
         axil_write_busy = 1'b0;
         return;
       end
+      if (blk.axil_bvalid && bvalid_cycle < 0) bvalid_cycle = tb_cycle;
       if (!(blk.axil_bvalid && axil_bready)) axil_bready <= !stall();
     end while (!(blk.axil_bvalid && axil_bready));
     axil_bready <= 1'b0;
@@ -552,6 +568,12 @@ module tb_mh_bdm #(
       fail($sformatf("AXI4-Lite write of %h answered %0d", addr, blk.axil_bresp));
     axil_writes++;
     axil_write_busy = 1'b0;
+  endtask
+
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data);
+    longint taken_cycle;
+    longint bvalid_cycle;
+    axil_write_at(addr, data, taken_cycle, bvalid_cycle);
   endtask
 
   task automatic reg_read(input string name, input int index, output logic [31:0] data);
@@ -582,6 +604,148 @@ module tb_mh_bdm #(
            expected,
            mask
            ));
+  endtask
+
+  // a write and a read of one address, the read presented offset cycles after the write (before
+  // it when negative); returns the cycles in which the read address and the write were taken
+  task automatic axil_read_write(input logic [15:0] addr, input logic [31:0] data, input int offset,
+                                 output logic [31:0] read_data, output longint ar_cycle,
+                                 output longint taken_cycle);
+    longint start;
+    longint aw_cycle;
+    longint w_cycle;
+    int step;
+    int write_step;
+    int read_step;
+    bit r_done;
+    bit b_done;
+    read_data = '0;
+    ar_cycle = -1;
+    taken_cycle = -1;
+    aw_cycle = -1;
+    w_cycle = -1;
+    while (axil_read_busy || axil_write_busy) @(posedge clk);
+    axil_read_busy = 1'b1;
+    axil_write_busy = 1'b1;
+    write_step = offset < 0 ? -offset : 0;
+    read_step = offset < 0 ? 0 : offset;
+    r_done = 1'b0;
+    b_done = 1'b0;
+    step = 0;
+    start = tb_cycle;
+    while (!(r_done && b_done) && tb_cycle - start <= AXIL_TIMEOUT) begin
+      if (step == write_step) begin
+        axil_awaddr  <= addr;
+        axil_awvalid <= 1'b1;
+        axil_wdata   <= data;
+        axil_wstrb   <= 4'hF;
+        axil_wvalid  <= 1'b1;
+      end
+      if (step == read_step) begin
+        axil_araddr  <= addr;
+        axil_arvalid <= 1'b1;
+      end
+      @(posedge clk);
+      step++;
+      if (axil_arvalid && blk.axil_arready) begin
+        ar_cycle = tb_cycle;
+        axil_arvalid <= 1'b0;
+        axil_rready  <= 1'b1;
+      end
+      if (axil_awvalid && blk.axil_awready) begin
+        aw_cycle = tb_cycle;
+        axil_awvalid <= 1'b0;
+      end
+      if (axil_wvalid && blk.axil_wready) begin
+        w_cycle = tb_cycle;
+        axil_wvalid <= 1'b0;
+      end
+      if (taken_cycle < 0 && aw_cycle >= 0 && w_cycle >= 0) begin
+        taken_cycle = aw_cycle > w_cycle ? aw_cycle : w_cycle;
+        axil_bready <= 1'b1;
+      end
+      if (axil_rready && blk.axil_rvalid) begin
+        r_done = 1'b1;
+        read_data = blk.axil_rdata;
+        axil_rready <= 1'b0;
+        if (blk.axil_rresp != RESP_OKAY)
+          fail($sformatf("AXI4-Lite read of %h answered %0d", addr, blk.axil_rresp));
+      end
+      if (axil_bready && blk.axil_bvalid) begin
+        b_done = 1'b1;
+        axil_bready <= 1'b0;
+        if (blk.axil_bresp != RESP_OKAY)
+          fail($sformatf("AXI4-Lite write of %h answered %0d", addr, blk.axil_bresp));
+      end
+    end
+    if (!(r_done && b_done)) begin
+      fail($sformatf("AXI4-Lite read and write of %h together not finished in %0d cycles", addr,
+                     AXIL_TIMEOUT));
+      axil_arvalid <= 1'b0;
+      axil_awvalid <= 1'b0;
+      axil_wvalid  <= 1'b0;
+      axil_rready  <= 1'b0;
+      axil_bready  <= 1'b0;
+    end else begin
+      axil_reads++;
+      axil_writes++;
+    end
+    if (aw_cycle != w_cycle)
+      note($sformatf("write of %h: address taken at cycle %0d, data at %0d", addr, aw_cycle, w_cycle));
+    axil_read_busy  = 1'b0;
+    axil_write_busy = 1'b0;
+  endtask
+
+  // A read taken in the cycle of a write of its register, or earlier, returns the value before
+  // the write, and a later one the value after it. The register toggles between two values,
+  // with the read presented from three cycles before to three cycles after each write, and
+  // ends holding the first value.
+  task automatic same_cycle_sweep(input string name, input int index, input logic [31:0] first,
+                                  input logic [31:0] second);
+    logic [31:0] mask;
+    logic [31:0] current;
+    logic [31:0] next;
+    logic [31:0] value;
+    logic [31:0] expected;
+    longint ar_cycle;
+    longint taken_cycle;
+    int earlier;
+    int same;
+    int later;
+    mask = 32'(mh_reg_rw_mask(name));
+    if (mh_reg_expect(name, first) == mh_reg_expect(name, second)) begin
+      fail($sformatf("%s[%0d]: %h and %h read back alike, the sweep cannot tell them apart", name,
+                     index, first, second));
+      return;
+    end
+    earlier = 0;
+    same = 0;
+    later = 0;
+    reg_write_check(name, index, first);
+    current = first;
+    for (int offset = -3; offset <= 3; offset++) begin
+      next = (current == first) ? second : first;
+      axil_read_write(reg_addr(name, index), next, offset, value, ar_cycle, taken_cycle);
+      if (ar_cycle < 0 || taken_cycle < 0) return;
+      if (ar_cycle < taken_cycle) earlier++;
+      else if (ar_cycle == taken_cycle) same++;
+      else later++;
+      expected = 32'(mh_reg_expect(name, (ar_cycle <= taken_cycle) ? current : next));
+      if ((value & mask) != expected)
+        fail($sformatf(
+             "%s[%0d]: read taken at cycle %0d, write of %h over %h taken at %0d, read %h, expected %h under mask %h",
+             name, index, ar_cycle, next, current, taken_cycle, value, expected, mask));
+      current = next;
+      reg_read(name, index, value);
+      if ((value & mask) != 32'(mh_reg_expect(name, current)))
+        fail($sformatf("%s[%0d]: read after the write returned %h, expected %h under mask %h",
+                       name, index, value, mh_reg_expect(name, current), mask));
+    end
+    if (current != first) reg_write_check(name, index, first);
+    note($sformatf("%s[%0d]: reads taken before, with and after a write: %0d, %0d, %0d", name,
+                   index, earlier, same, later));
+    same_cycle_pairs += same;
+    same_cycle_sweeps++;
   endtask
 
   // case files
@@ -750,6 +914,13 @@ module tb_mh_bdm #(
           values[k] = negative ? -int'(number) : int'(number);
         end
         if (ok) est_expect[int'(a)] = values;
+      end else if (tokens.size() == 3 && tokens[0] == "fetch_across_abort") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_dec(tokens[2], b) || b >= N_CARRIERS) ok = 1'b0;
+        if (ok) fetch_across_abort[int'(a)] = int'(b);
+      end else if (tokens.size() == 2 && tokens[0] == "same_cycle") begin
+        ok = parse_dec(tokens[1], a);
+        if (ok) same_cycle_wanted = int'(a);
       end else if (tokens.size() == 3 && tokens[0] == "iter") begin
         ok = parse_dec(tokens[1], a);
         if (!parse_dec(tokens[2], b)) ok = 1'b0;
@@ -1166,6 +1337,68 @@ module tb_mh_bdm #(
     end
   endtask
 
+  // the RV_COL, COLPERM, SEED and QPP tables keep their contents through a reset
+  task automatic check_tables_kept(input string after);
+    string names[4] = '{"RV_COL", "COLPERM", "SEED", "QPP"};
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] expected;
+    int wrong;
+    int first_wrong;
+    logic [31:0] first_value;
+    foreach (names[n]) begin
+      mask = 32'(mh_reg_rw_mask(names[n]));
+      wrong = 0;
+      first_wrong = -1;
+      first_value = '0;
+      for (int index = 0; index < mh_reg_count(names[n]); index++) begin
+        if (!table_written.exists(names[n]) || !table_written[names[n]].exists(index)) begin
+          fail($sformatf("%s[%0d] was not written before the reset", names[n], index));
+          continue;
+        end
+        reg_read(names[n], index, value);
+        expected = 32'(mh_reg_expect(names[n], table_written[names[n]][index]));
+        if ((value & mask) != expected) begin
+          if (first_wrong < 0) begin
+            first_wrong = index;
+            first_value = value;
+          end
+          wrong++;
+        end
+      end
+      if (wrong > 0)
+        fail($sformatf("%s: %0d of %0d entries changed by the reset %s, first %s[%0d] reads %h, written %h",
+                       names[n], wrong, mh_reg_count(names[n]), after, names[n], first_wrong,
+                       first_value, mh_reg_expect(names[n], table_written[names[n]][first_wrong])));
+    end
+    note($sformatf("tables read back after the reset %s", after));
+  endtask
+
+  // every table entry written with another value, then a reset with no job and no register
+  // traffic, so that values held only before the first reset cannot pass the check
+  task automatic tables_across_quiet_reset();
+    string names[4] = '{"RV_COL", "COLPERM", "SEED", "QPP"};
+    logic [31:0] value;
+    foreach (names[n])
+    for (int index = 0; index < mh_reg_count(names[n]); index++) begin
+      if (!table_written.exists(names[n]) || !table_written[names[n]].exists(index)) continue;
+      value = table_written[names[n]][index];
+
+      // the start columns stay below 96, the others take the complement of every field
+      if (names[n] == "RV_COL") value = 32'(95) - (value & 32'h7F) % 96;
+      else value = ~value & 32'(mh_reg_rw_mask(names[n]));
+      if (mh_reg_expect(names[n], value) == mh_reg_expect(names[n], table_written[names[n]][index]))
+        fail($sformatf("%s[%0d]: the second value %h reads like the first", names[n], index, value));
+      reg_write_check(names[n], index, value);
+      table_written[names[n]][index] = value;
+    end
+    rst_n <= 1'b0;
+    repeat (16) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_release = tb_cycle;
+    check_tables_kept("with no traffic");
+  endtask
+
   // no master request may appear before the block reports INIT_DONE
   task automatic wait_init_done();
     logic [31:0] value;
@@ -1205,6 +1438,7 @@ module tb_mh_bdm #(
         continue;
       end
       reg_write_check(name, index, value);
+      if (name inside {"RV_COL", "COLPERM", "SEED", "QPP"}) table_written[name][index] = value;
       if (name == "DEC_CTRL") iter_cap = mh_reg_expect("DEC_CTRL", value) & 32'hF;
       if (name == "DEC_WATCHDOG") watchdog_cycles = int'(value);
     end
@@ -1289,11 +1523,15 @@ module tb_mh_bdm #(
           fail($sformatf(
                "actions.txt: register %s[%0d] unknown to the register header", tokens[4], index));
         else begin
+          longint taken_cycle;
+          longint bvalid_cycle;
           note($sformatf("action: %s[%0d] = %h", tokens[4], index, value));
-          reg_write(tokens[4], index, value);
+          axil_write_at(reg_addr(tokens[4], index), value, taken_cycle, bvalid_cycle);
           if (tokens[4] == "CAR_CTRL" && mh_field_get("CAR_CTRL_ABORT", value) != 0 &&
               index < N_CARRIERS) begin
             abort_cycle[index] = tb_cycle;
+            abort_taken_cycle[index] = taken_cycle;
+            abort_bvalid_cycle[index] = bvalid_cycle;
 
             // TIME after the write response, later than the abort took effect
             reg_read("TIME", 0, abort_time[index]);
@@ -1349,30 +1587,41 @@ module tb_mh_bdm #(
               break;
             end
           end
-      end else if (tokens[3] == "B" && tokens.size() == 6) begin
+      end else if ((tokens[3] == "B" || tokens[3] == "A") && tokens.size() == 6) begin
         logic [AXI_ADDR_W-1:0] low;
         logic [AXI_ADDR_W-1:0] high;
         int scanned;
         longint seen;
+        bit is_write;
         if ($sscanf({tokens[4], " ", tokens[5]}, "%h %h", low, high) != 2) begin
           fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
           return;
         end
 
-        // wait for the first write burst into the range after the trigger
+        // wait for the first write (B) or read (A) burst into the range after the trigger
+        is_write = tokens[3] == "B";
         scanned = u_dram.requests.size();
         seen = -1;
         while (seen < 0) begin
           @(posedge clk);
           while (seen < 0 && scanned < u_dram.requests.size()) begin
-            if (u_dram.requests[scanned].is_write && u_dram.requests[scanned].addr < high &&
+            if (u_dram.requests[scanned].is_write == is_write &&
+                u_dram.requests[scanned].addr < high &&
                 u_dram.requests[scanned].addr +
                 AXI_ADDR_W'((u_dram.requests[scanned].len + 1) * (AXI_DATA_W / 8)) > low)
               seen = u_dram.requests[scanned].cycle;
             scanned++;
           end
         end
-        note($sformatf("action: write burst into %h to %h at cycle %0d", low, high, seen));
+        note($sformatf("action: %s burst into %h to %h at cycle %0d",
+                       is_write ? string'("write") : string'("read"), low, high, seen));
+      end else if (tokens[3] == "S" && tokens.size() == 8 && $sscanf(
+              {tokens[5], " ", tokens[6], " ", tokens[7]}, "%h %h %h", index, value, mask
+          ) == 3) begin
+        if (mh_reg_addr(tokens[4], index) < 0)
+          fail($sformatf(
+               "actions.txt: register %s[%0d] unknown to the register header", tokens[4], index));
+        else same_cycle_sweep(tokens[4], index, value, mask);
       end else if (tokens[3] == "P" && tokens.size() == 5) begin
         if (!parse_dec(tokens[4], pause)) begin
           fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
@@ -1423,6 +1672,8 @@ module tb_mh_bdm #(
       if (index_line.exists(desc_prod))
         fail($sformatf("descriptor index %h reused while in flight", desc_prod));
       index_line[desc_prod] = line;
+      line_index[line] = desc_prod;
+      poke_cycle[line] = tb_cycle;
       posted[line] = 1'b1;
 
       // bytes past the output in its last beat must survive the job
@@ -1938,6 +2189,10 @@ module tb_mh_bdm #(
       reg_read("ID", 0, value);
     end
     check_reset_values(!first);
+    if (reg_reset_only && !first) begin
+      check_tables_kept("in traffic");
+      tables_across_quiet_reset();
+    end
     if (reg_reset_only && (!first || reset_at < 0)) begin
       reg_reset_done = 1'b1;
       finish_test("register reset values read");
@@ -2131,6 +2386,17 @@ module tb_mh_bdm #(
     if (recovery_count > 0)
       note($sformatf("recovery worst %0d cycles over %0d faulted jobs (limit %0d)", recovery_worst,
                      recovery_count, RECOVERY_LIMIT));
+    check_fetch_across_abort();
+    if (same_cycle_wanted > 0) begin
+      if (same_cycle_sweeps != same_cycle_wanted)
+        fail($sformatf("%0d of %0d read and write sweeps ran", same_cycle_sweeps,
+                       same_cycle_wanted));
+      else if (same_cycle_pairs == 0)
+        fail("no read was taken in the cycle of a write of its register, so that rule was not exercised");
+      else
+        note($sformatf("%0d sweeps, %0d reads taken in the cycle of the write", same_cycle_sweeps,
+                       same_cycle_pairs));
+    end
 
     repeat ((dram_latency_max > dram_latency ? dram_latency_max : dram_latency) + 64) @(posedge clk);
     if (!u_dram.idle())
@@ -2138,6 +2404,38 @@ module tb_mh_bdm #(
     if (reset_at >= 0 && !reset_fired)
       fail($sformatf("the case ended before RESET_AT_CYCLE %0d", reset_at));
   endtask
+
+  // a descriptor read before an abort write was taken and returned after the cycle after its
+  // BVALID, so the job was admitted after the abort applied
+  function automatic void check_fetch_across_abort();
+    foreach (fetch_across_abort[line]) begin
+      int carrier;
+      logic [AXI_ADDR_W-1:0] addr;
+      longint requested;
+      longint returned;
+      carrier = fetch_across_abort[line];
+      if (!line_index.exists(line)) begin
+        fail($sformatf("descriptor %0d was never posted", line));
+        continue;
+      end
+      addr = desc_base + AXI_ADDR_W'(mh_ring_slot(line_index[line], desc_log2) * RING_ENTRY);
+      requested = u_dram.first_burst(addr, addr + AXI_ADDR_W'(RING_ENTRY), 1'b0,
+                                     poke_cycle[line], tb_cycle);
+      returned = u_dram.read_return(addr, addr + AXI_ADDR_W'(RING_ENTRY), poke_cycle[line]);
+      if (abort_taken_cycle[carrier] < 0 || abort_bvalid_cycle[carrier] < 0)
+        fail($sformatf("descriptor %0d: no abort of carrier %0d was written", line, carrier));
+      else if (requested < 0 || requested >= abort_taken_cycle[carrier])
+        fail($sformatf("descriptor %0d: read at cycle %0d, not before the abort write taken at %0d",
+                       line, requested, abort_taken_cycle[carrier]));
+      else if (returned < 0 || returned <= abort_bvalid_cycle[carrier] + 1)
+        fail($sformatf("descriptor %0d: read data at cycle %0d, not after the abort's BVALID at %0d and the cycle after it",
+                       line, returned, abort_bvalid_cycle[carrier]));
+      else
+        note($sformatf("descriptor %0d: read at cycle %0d, abort write taken at %0d with BVALID at %0d, read data at %0d",
+                       line, requested, abort_taken_cycle[carrier], abort_bvalid_cycle[carrier],
+                       returned));
+    end
+  endfunction
 
   function automatic void finish_test(input string why);
     longint read_beats;
