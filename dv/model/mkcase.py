@@ -152,6 +152,30 @@ class CaseBuilder:
         """Hold the later actions until a master write burst touches bytes low to high - 1."""
         self.actions.append("%d %d %d B %x %x" % (after_cpl, after_sf, after_cycles, low, high))
 
+    def action_wait_read(self, low, high, after_cpl=0, after_sf=0, after_cycles=0):
+        """Hold the later actions until a master read burst touches bytes low to high - 1."""
+        self.actions.append("%d %d %d A %x %x" % (after_cpl, after_sf, after_cycles, low, high))
+
+    def action_same_cycle(self, name, index, first, second, after_cpl=0, after_sf=0,
+                          after_cycles=0):
+        """Toggle a register between two values with a read presented around each write; the
+        testbench expects the old value from a read taken with or before the write."""
+        self.actions.append("%d %d %d S %s %x %x %x" % (after_cpl, after_sf, after_cycles, name,
+                                                        index, first & 0xFFFFFFFF,
+                                                        second & 0xFFFFFFFF))
+
+    def abort(self, carrier, **trigger):
+        """CAR_CTRL.ABORT with ENABLE kept: every job of the carrier that holds a slot when the
+        write applies ends ABORTED, and a descriptor admitted later is not affected, so the
+        case admits such a descriptor only after this call."""
+        self.action_write("CAR_CTRL", carrier, CAR_CTRL_ENABLE | CAR_CTRL_ABORT, **trigger)
+        aborted = [entry for entry in self.entries
+                   if entry.desc.carrier == carrier and entry.mode is not None
+                   and entry.expect is None]
+        for entry in aborted:
+            self.kill(entry, rx.ABORTED)
+        return aborted
+
     def proc_command(self, command, proc, **trigger):
         self.action_write("PROC_CMD", 0, command << 12 | proc, **trigger)
         self.irq |= IRQ_PROC_DONE
@@ -1507,6 +1531,189 @@ def case_qpsk_full_band(seed):
     return b
 
 
+def case_illegal_owned(seed):
+    b = CaseBuilder("illegal_owned", seed)
+    b.add_carrier(0, 700, 5, default_channel(seed))
+
+    # process 6 becomes VALID with NDI 1 and TB 480
+    first = decode_job(b, stream_index=1, tb_size=480, num_rb=4, rb_start=0, proc=6, ndi=1,
+                       root=7, seed_idx=5)
+    tx = b.transmit(first)
+
+    # posted after that completion: a RETX owner of process 6 and a NEW owner of process 5
+    retx = decode_job(b, stream_index=3, tb_size=480, num_rb=4, rb_start=20, proc=6, ndi=1,
+                      rv=2, root=11, seed_idx=5, after_cpl=1)
+    owner = decode_job(b, stream_index=3, tb_size=976, num_rb=6, rb_start=40, proc=5, root=13,
+                       seed_idx=6, after_cpl=1)
+    b.transmit(retx, tx.tb_bits)
+    owner_tx = b.transmit(owner)
+
+    # every rule checked before the process is looked up, broken on the owned process 5
+    legal = dict(tb_size=64, num_rb=2, rb_start=10, root=3, seed_idx=0, harq_proc=5)
+    kinds = [
+        ("opcode", dict(opcode=0)),
+        ("carrier disabled", dict(carrier=3)),
+        ("allocation", dict(num_rb=7)),
+        ("allocation", dict(rb_start=96, num_rb=5)),
+        ("reference signal", dict(zc_root=0)),
+        ("reference signal", dict(n_cs=12)),
+        ("tb size", dict(tb_size=68)),
+        ("too many code blocks", dict(tb_size=200000, num_rb=100, rb_start=0)),
+        ("repetition", dict(tb_size=16, num_rb=15, rb_start=0)),
+        ("alignment", dict(out_addr=OUT_BASE + 0x10)),
+        ("harq region", dict(tb_size=30000, num_rb=100, rb_start=0)),
+
+        # on the RETX owner of process 6, with the other TB_SIZE as well
+        ("reference signal", dict(harq_proc=6, ndi=1, tb_size=488, n_cs=12)),
+    ]
+    rejected = []
+    for reason, fields in kinds:
+        values = dict(legal)
+        values.update(fields)
+        desc = rx.Descriptor(opcode=values.pop("opcode", rx.OP_DECODE),
+                             carrier=values.pop("carrier", 0),
+                             zc_root=values.pop("zc_root", values.pop("root")),
+                             out_addr=values.pop("out_addr", 0), **values)
+        rejected.append((b.post(desc, 1, 0, 3), reason))
+
+    # legal descriptors on owned processes: the stored TB_SIZE rule is not reached on process 6
+    busy_new = decode_job(b, stream_index=3, tb_size=64, num_rb=2, rb_start=10, proc=5, root=3,
+                          after_cpl=1)
+    busy_size = decode_job(b, stream_index=3, tb_size=488, num_rb=4, rb_start=20, proc=6, ndi=1,
+                           root=11, seed_idx=5, after_cpl=1)
+    busy_ndi = decode_job(b, stream_index=3, tb_size=480, num_rb=4, rb_start=20, proc=6, ndi=0,
+                          root=11, seed_idx=5, after_cpl=1)
+
+    # after every earlier completion: the stored TB_SIZE rule on the free process 6, and a
+    # retransmission on process 5 that finds the entry as its owner left it
+    size_free = decode_job(b, stream_index=4, tb_size=488, num_rb=4, rb_start=20, proc=6, ndi=1,
+                           root=11, seed_idx=5)
+    again = decode_job(b, stream_index=4, tb_size=976, num_rb=6, rb_start=60, proc=5, rv=1,
+                       root=17, seed_idx=6)
+    b.transmit(again, owner_tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    if b.complete(first).status != rx.OK:
+        raise AssertionError("illegal_owned: the first job on process 6 must pass")
+    b.admit(retx)
+    b.admit(owner)
+    if retx.mode != "RETX" or owner.mode != "NEW":
+        raise AssertionError("illegal_owned: processes 6 and 5 must be owned as RETX and NEW")
+    for entry, reason in rejected:
+        if b.table.entries[entry.desc.harq_proc].owner is None:
+            raise AssertionError("illegal_owned: the rejected descriptor's process must be owned")
+        if rx.illegal_reason(entry.desc, b.config) != reason:
+            raise AssertionError("illegal_owned: descriptor %d breaks %r, wanted %r" % (
+                b.entries.index(entry), rx.illegal_reason(entry.desc, b.config), reason))
+        if b.admit(entry):
+            raise AssertionError("illegal_owned: descriptor %d was admitted" % b.entries.index(entry))
+        if entry.expect[0] != rx.ILLEGAL:
+            raise AssertionError("illegal_owned: descriptor %d must be ILLEGAL" % b.entries.index(entry))
+    stored = b.table.entries[6]
+    if not (stored.valid and stored.ndi == 1 and stored.tb_size != busy_size.desc.tb_size):
+        raise AssertionError("illegal_owned: process 6 must be VALID with another TB_SIZE")
+    for entry in (busy_new, busy_size, busy_ndi):
+        b.admit(entry)
+        if entry.expect is None or entry.expect[0] != rx.PROCESS_BUSY:
+            raise AssertionError("illegal_owned: descriptor %d must be PROCESS_BUSY"
+                                 % b.entries.index(entry))
+    if b.complete(retx).status != rx.OK or b.complete(owner).status != rx.OK:
+        raise AssertionError("illegal_owned: both owners must pass")
+
+    earlier = len(b.entries) - 2
+    size_free.after_cpl = earlier
+    again.after_cpl = earlier
+    b.expect_illegal(size_free, "tb size differs from the stored one")
+    b.admit(again)
+    result = b.complete(again)
+    if result.status != rx.OK or not result.flags & rx.RETX:
+        raise AssertionError("illegal_owned: the retransmission on process 5 must combine and pass")
+    b.notes.append("job 0 leaves process 6 VALID (NDI 1, TB 480); after its completion a RETX"
+                   " on process 6 and a NEW job on process 5 wait for subframe 703, followed"
+                   " by one descriptor per rule checked before the process lookup, each on"
+                   " an owned process, and three legal descriptors on the owned processes,"
+                   " one of them with another TB_SIZE and the stored NDI on process 6; after"
+                   " every earlier completion the other TB_SIZE on the free process 6 is"
+                   " ILLEGAL and a retransmission on process 5 runs RETX")
+    return b
+
+
+def case_abort_admission(seed):
+    b = CaseBuilder("abort_admission", seed)
+    b.add_carrier(0, 320, 4, default_channel(seed))
+    held = decode_job(b, stream_index=3, tb_size=976, num_rb=6, rb_start=10, proc=24, ndi=1,
+                      root=13, seed_idx=3)
+    fetched = decode_job(b, stream_index=3, tb_size=1496, num_rb=10, rb_start=40, proc=26,
+                         root=29, seed_idx=4, after_sf=2)
+    after = decode_job(b, stream_index=3, tb_size=976, num_rb=6, rb_start=70, proc=24, ndi=1,
+                       root=13, seed_idx=3, after_cpl=1)
+    tx = b.transmit(held)
+    b.transmit(fetched)
+    b.transmit(after, tx.tb_bits)
+    b.render()
+
+    # the first job holds its slot long before the abort, the second one's descriptor read is
+    # outstanding when the abort write is taken
+    b.admit(held)
+    b.action_expect("QUEUE_LEVEL", 0, 0x7F, 1, after_cycles=b.subframe_cycles() // 2)
+    line = b.entries.index(fetched)
+    entry_low = DESC_BASE + 32 * line
+    b.action_wait_read(entry_low, entry_low + 32, after_sf=2)
+    aborted = b.abort(0)
+    if aborted != [held]:
+        raise AssertionError("abort_admission: only the first job holds a slot at the abort")
+    b.event(held, "abort")
+    b.checks.append("fetch_across_abort %d 0" % line)
+    b.admit(fetched)
+    b.admit(after)
+    if after.mode != "NEW" or not after.flags & rx.NO_STORED_DATA:
+        raise AssertionError("abort_admission: the abort must leave process 24 EMPTY")
+    for entry in (fetched, after):
+        if b.complete(entry).status != rx.OK:
+            raise AssertionError("abort_admission: the jobs after the abort must pass")
+    b.notes.append("job 0 (process 24, NDI 1) waits for subframe 323 and holds a slot; job 1"
+                   " is posted at the marker of subframe 321, and CAR_CTRL.ABORT is written as"
+                   " soon as its descriptor read is seen, so its data returns after the abort"
+                   " applies; job 0 ends ABORTED, job 1 runs OK, and job 2, posted after the"
+                   " abort completion on process 24 with NDI 1, runs NEW with NO_STORED_DATA")
+    return b
+
+
+def case_reg_same_cycle(seed):
+    b = CaseBuilder("reg_same_cycle", seed)
+    b.add_carrier(0, 230, 3, default_channel(seed))
+    job = decode_job(b, stream_index=2, tb_size=976, num_rb=6, rb_start=30, proc=9, root=37,
+                     n_cs=5, seed_idx=5, after_sf=2)
+    b.transmit(job)
+    b.render()
+
+    # control, carrier, CRC, HARQ and table registers, each left at its set-up value
+    sizes = tables.block_sizes()
+    sweeps = [
+        ("DEC_WATCHDOG", 0, 0xFFFFF, 0x2345),
+        ("CAR_NCO", 1, 0, 0x89ABCDEF),
+        ("CAR_CP", 3, (144 << 16) | 160, (128 << 16) | 192),
+        ("CRC_INIT_A", 0, b.crc_init[0], 0x5A5A5A),
+        ("HARQ_STRIDE", 0, b.config.harq_stride, 0x20000),
+        ("RV_COL", 1, tables.rv_columns()[1], 77),
+        ("COLPERM", 7, tables.colperm()[7], tables.colperm()[7] ^ 0x10),
+        ("SEED", 5, tables.seeds()[5], ~tables.seeds()[5] & 0x7FFFFFFF),
+        ("QPP", 0, tables.qpp_register(sizes[0]), tables.qpp_register(sizes[1])),
+        ("QPP", 187, tables.qpp_register(sizes[187]), tables.qpp_register(sizes[186])),
+    ]
+    for name, index, first, second in sweeps:
+        b.action_same_cycle(name, index, first, second)
+    b.checks.append("same_cycle %d" % len(sweeps))
+    b.admit(job)
+    b.complete(job)
+    b.notes.append("before the only job is posted, ten registers are each toggled seven times"
+                   " between their set-up value and another, with a read presented from three"
+                   " cycles before to three cycles after each write; the job then runs on the"
+                   " set-up values")
+    return b
+
+
 def case_illegal_ring2(seed):
     # the completions of case_illegal through a two-entry completion ring, where
     # four held completions reach past the ring index wrap
@@ -1972,6 +2179,9 @@ CASES = {
     "reset_busy": case_reset_busy,
     "qpsk_full_band": case_qpsk_full_band,
     "illegal_ring2": case_illegal_ring2,
+    "illegal_owned": case_illegal_owned,
+    "abort_admission": case_abort_admission,
+    "reg_same_cycle": case_reg_same_cycle,
     "harq_write_error": case_harq_write_error,
     "parity_staging": case_parity_staging,
     "parity_decoder_input": case_parity_decoder_input,

@@ -474,8 +474,11 @@ def case_files_follow_the_contract():
             if row[3] == "W":
                 assert len(row) == 7 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
                 int(row[5], 16), int(row[6], 16)
-            elif row[3] == "B":
+            elif row[3] in ("A", "B"):
                 assert len(row) == 6 and int(row[4], 16) < int(row[5], 16), (name, row)
+            elif row[3] == "S":
+                assert len(row) == 8 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
+                assert int(row[6], 16) != int(row[7], 16), (name, row)
             elif row[3] == "E":
                 assert len(row) == 8 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
                 assert int(row[7], 16) & ~int(row[6], 16) == 0, (name, row)
@@ -559,6 +562,9 @@ def cases_expect_their_outcomes():
         "k528": [0, 0],
         "reduced_build": [0, 2, 2, 0],
         "crc_zero_word": [0, 1, 1],
+        "illegal_owned": [0, 0, 0] + [2] * 12 + [3, 3, 3, 2, 0],
+        "abort_admission": [10, 0, 0],
+        "reg_same_cycle": [0],
     }
     wanted_flags = {
         "harq_write_error": [0x02, 0x04, 0x04],
@@ -583,6 +589,8 @@ def cases_expect_their_outcomes():
         "retx_after_fetch_flush": [0x00, 0x01, 0x04],
         "reset_busy": [0x00, 0x00, 0x00, 0x00],
         "crc_zero_word": [0x04, 0x04, 0x04],
+        "illegal_owned": [0x00, 0x08, 0x04] + [0x00] * 16 + [0x08],
+        "abort_admission": [0x00, 0x04, 0x04],
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
     for name, (_, path) in written_cases().items():
