@@ -280,7 +280,7 @@ names the test or run that covers each case, or says that none does yet.
      - A descriptor that breaks an ILLEGAL rule on a process owned by another job, a carrier abort written while a descriptor of that carrier is being admitted, and a register read taken in the same cycle as a write of that register had no stated outcome. The RTL checks every rule but the stored ``TB_SIZE`` before the process is looked up, and the abort kills only the jobs that hold a slot in the cycle after the write's ``BVALID`` is first asserted.
      - minor
      - The specification (Descriptor, Concurrent requests) now states the outcomes: ILLEGAL before PROCESS_BUSY, PROCESS_BUSY before the stored ``TB_SIZE`` rule, a descriptor admitted after that cycle is not aborted, and a read taken with or before a write returns the old value.
-     - none: ``make top T=illegal`` posts its illegal descriptors on processes that no job owns, ``make unit T=ctl`` aborts only admitted jobs, and ``make unit T=regs`` does not take a read and a write in one cycle
+     - ``make top T=illegal_owned`` (each rule checked before the lookup broken on an owned process, and a legal descriptor with another ``TB_SIZE`` on a VALID owned process), ``make top T=abort_admission`` (a descriptor read before the abort write and returned after the cycle after its ``BVALID`` runs OK, a job in its slot before the write ends ABORTED) and ``make top T=reg_same_cycle`` (ten registers, reads taken before, with and after a write); the cycle of the abort is seen at the ports only from the descriptor read, so the case shows its two sides and not the cycle itself
    * - C25
      - While the decoder loads a block's setup (one cycle), its busy output showed the slot of the previous block instead of the new one, so a slot that had been killed and freed could read busy for one more cycle. Only the finish of a killed job is delayed, and the new block's slot is shown busy by the input buffer that holds it.
      - minor
