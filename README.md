@@ -82,7 +82,15 @@ The specification is `doc/interface.rst`, the design is described in
   TB.
 - A reset in the middle of traffic, also with a memory burst open, with an
   access on the register and carrier ports in the first cycle after it, from
-  random initial state.
+  random initial state, after which every `RV_COL`, `COLPERM`, `SEED` and
+  `QPP` entry reads back the value written before it, also across a second
+  reset with no traffic (`make top T=reg_reset`).
+- ILLEGAL descriptors on processes owned by other jobs (`illegal_owned`), a
+  carrier abort written while a descriptor read is outstanding
+  (`abort_admission`), and register reads taken before, with and after a
+  write of the same register (`reg_same_cycle`). The cycle in which an abort
+  applies is not seen at the ports, so `abort_admission` checks the jobs on
+  either side of it.
 - The reduced build (`ENABLE_256QAM = 0`, `ENABLE_ENC = 0`) passes lint and runs
   a top-level case in which 256QAM and encode descriptors complete ILLEGAL and
   the other jobs decode.
@@ -297,12 +305,7 @@ and not every unit has a routed layout.
   reading 1. A re-arm written in the cycle of the injected write leaves bit 8
   reading 1 with no injection held. The specification states these outcomes
   of the RTL (Concurrent requests, design review row C23); the case stays as
-  the record of the missing cancel. `reg_reset` does not check that the
-  tables survive a reset; `make unit T=regs` checks one `SEED` entry across
-  one.
-- Design review row C24: the precedence of ILLEGAL over PROCESS_BUSY, the
-  cycle in which a carrier abort applies, and a register read and write taken
-  in one cycle are specified but exercised by no test.
+  the record of the missing cancel.
 - The master port's valid outputs are registers with the synchronous reset,
   so they go low at the first clock edge of reset rather than when `i_rst_n`
   falls (`doc/interface.rst`, Reset).
