@@ -50,7 +50,7 @@ ctl_bound: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby sweep pick finish release
 
 ctl_killed: $(LOCK_PKG)
-	$(SBY) -f --prefix $(BUILD)/mh_ctl_killed mh_ctl_killed.sby prove
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby killed
 
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
 # counterexample (sby status FAIL, return code 2); a pass, an error or an undecided run stops make
@@ -104,13 +104,13 @@ ctl_killed_broken: $(LOCK_PKG)
 	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/killed/mh_ctl.sv
 	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/killed/mh_ctl.sv
 	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl\.sv$$#$(BROKEN)/killed/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ctl_\(.*\)_formal.sv#$(CURDIR)/mh_ctl_\1_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
-	  mh_ctl_killed.sby > $(BROKEN)/killed/mh_ctl_killed_broken.sby
-	grep -q 'broken/killed/mh_ctl.sv' $(BROKEN)/killed/mh_ctl_killed_broken.sby
-	$(SBY) -f --prefix $(BROKEN)/killed/mh_ctl_killed $(BROKEN)/killed/mh_ctl_killed_broken.sby bmc; \
+	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
+	  mh_ctl_bound.sby > $(BROKEN)/killed/mh_ctl_bound_broken.sby
+	grep -q 'broken/killed/mh_ctl.sv' $(BROKEN)/killed/mh_ctl_bound_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/killed/mh_ctl_bound $(BROKEN)/killed/mh_ctl_bound_broken.sby killed_bmc; \
 	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_killed_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
-	grep -q "failed assertion .*mh_ctl_killed_formal.sv:$$(grep -n 'assert (p_killed_held)' mh_ctl_killed_formal.sv | cut -d: -f1)\." \
-	  $(BROKEN)/killed/mh_ctl_killed_bmc/logfile.txt
+	grep -q "failed assertion .*mh_ctl_bound_formal.sv:$$(grep -n 'assert (p_killed_held)' mh_ctl_bound_formal.sv | cut -d: -f1)\." \
+	  $(BROKEN)/killed/mh_ctl_bound_killed_bmc/logfile.txt
 
 # the writer never issues a completion again after an error response
 ctl_write_broken:

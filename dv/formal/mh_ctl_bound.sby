@@ -5,6 +5,8 @@ finish
 release
 bmc
 release_bmc
+killed
+killed_bmc
 
 [options]
 sweep: mode prove
@@ -18,6 +20,10 @@ bmc: mode bmc
 bmc: depth 40
 release_bmc: mode bmc
 release_bmc: depth 40
+killed: mode prove
+killed: depth 6
+killed_bmc: mode bmc
+killed_bmc: depth 30
 
 [engines]
 sweep: smtbmc yices
@@ -26,6 +32,8 @@ finish: smtbmc yices
 release: abc pdr
 bmc: abc bmc3
 release_bmc: abc bmc3
+killed: smtbmc yices
+killed_bmc: smtbmc yices
 
 [script]
 sweep: read_slang -D FORMAL -D SYNTHESIS -D STAGE_SWEEP mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
@@ -34,6 +42,8 @@ finish: read_slang -D FORMAL -D SYNTHESIS -D STAGE_FINISH mh_pkg.sv mh_ctl_pkg.s
 release: read_slang -D FORMAL -D SYNTHESIS -D STAGE_RELEASE mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 bmc: read_slang -D FORMAL -D SYNTHESIS -D STAGE_PICK mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 release_bmc: read_slang -D FORMAL -D SYNTHESIS -D STAGE_RELEASE mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
+killed: read_slang -D FORMAL -D SYNTHESIS mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal -G KILL_RULE=1 -G HAND_BOUND=256 -G BUSY_BOUND=256 -G REL_BOUND=256
+killed_bmc: read_slang -D FORMAL -D SYNTHESIS -D KILLED_RULE_ONLY mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal -G KILL_RULE=1 -G HAND_BOUND=256 -G BUSY_BOUND=256 -G REL_BOUND=256
 prep -top mh_ctl_bound_formal
 
 [files]

@@ -11,23 +11,25 @@ module mh_ctl_bound_formal
     parameter int PICK_BOUND = 6,
     parameter int FINISH_BOUND = 7,
     parameter int RELEASE_BOUND = 3 + (N_JOB_SLOTS - 1) * 8,
+    // add the kill rule and mh_crc's busy bitmap
+    parameter bit KILL_RULE = 1'b0,
     localparam int N = N_JOB_SLOTS,
     localparam int AGE_W = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                 i_enable,
-    input logic                                 i_resume,
-    input logic [       TIME_W-1:0]             i_time,
-    input logic [   AXI_ADDR_W-1:0]             i_desc_base,
-    input logic [   RING_IDX_W-1:0]             i_desc_prod,
-    input logic [   AXI_ADDR_W-1:0]             i_cpl_base,
-    input logic [   RING_IDX_W-1:0]             i_cpl_cons,
-    input logic [   N_CARRIERS-1:0]             i_car_enable,
-    input logic [   N_CARRIERS-1:0]             i_car_abort,
-    input logic                                 i_harq_init_done,
-    input logic                                 i_rrec_init_done,
+    input logic                  i_enable,
+    input logic                  i_resume,
+    input logic [    TIME_W-1:0] i_time,
+    input logic [AXI_ADDR_W-1:0] i_desc_base,
+    input logic [RING_IDX_W-1:0] i_desc_prod,
+    input logic [AXI_ADDR_W-1:0] i_cpl_base,
+    input logic [RING_IDX_W-1:0] i_cpl_cons,
+    input logic [N_CARRIERS-1:0] i_car_enable,
+    input logic [N_CARRIERS-1:0] i_car_abort,
+    input logic                  i_harq_init_done,
+    input logic                  i_rrec_init_done,
 
     input logic                  i_ar_ready,
     input logic                  i_r_valid,
@@ -38,41 +40,43 @@ module mh_ctl_bound_formal
     input logic                  i_b_valid,
     input logic [           1:0] i_b_resp,
 
-    input logic                i_seg_ready,
-    input logic                i_seg_rsp_valid,
-    input logic                i_seg_legal,
-    input seg_t                i_seg,
-    input logic                i_acq_ready,
-    input logic                i_acq_rsp_valid,
-    input harq_acq_rsp_t       i_acq_rsp,
-    input logic                i_rel_ready,
-    input logic                i_flags_valid,
-    input harq_flags_t         i_flags,
-    input logic [N-1:0]        i_combined,
-    input logic                i_sf_bad_valid,
-    input logic [   CAR_W-1:0] i_sf_bad_carrier,
-    input logic [    SF_W-1:0] i_sf_bad_subframe,
-    input logic                i_sf_valid,
-    input sf_event_t           i_sf,
-    input logic [N_CARRIERS-1:0][SF_W-1:0] i_newest_sf,
-    input logic [N_CARRIERS-1:0] i_newest_sf_valid,
-    input logic                i_fe_job_ready,
-    input logic                i_est_valid,
-    input est_t                i_est,
-    input logic                i_late_valid,
-    input logic [  SLOT_W-1:0] i_late_slot,
-    input logic                i_be_job_ready,
-    input logic                i_parity_err_valid,
-    input logic [  SLOT_W-1:0] i_parity_err_slot,
-    input logic                i_err_valid,
-    input logic [  SLOT_W-1:0] i_err_slot,
-    input kill_reason_e        i_err_reason,
-    input logic                i_res_valid,
-    input job_result_t         i_res,
-    input logic                i_enc_job_ready,
-    input logic                i_enc_done_valid,
-    input enc_done_t           i_enc_done,
-    input logic [N-1:0]        i_busy
+    input logic                                     i_seg_ready,
+    input logic                                     i_seg_rsp_valid,
+    input logic                                     i_seg_legal,
+    input seg_t                                     i_seg,
+    input logic                                     i_acq_ready,
+    input logic                                     i_acq_rsp_valid,
+    input harq_acq_rsp_t                            i_acq_rsp,
+    input logic                                     i_rel_ready,
+    input logic                                     i_flags_valid,
+    input harq_flags_t                              i_flags,
+    input logic          [         N-1:0]           i_combined,
+    input logic                                     i_sf_bad_valid,
+    input logic          [     CAR_W-1:0]           i_sf_bad_carrier,
+    input logic          [      SF_W-1:0]           i_sf_bad_subframe,
+    input logic                                     i_sf_valid,
+    input sf_event_t                                i_sf,
+    input logic          [N_CARRIERS-1:0][SF_W-1:0] i_newest_sf,
+    input logic          [N_CARRIERS-1:0]           i_newest_sf_valid,
+    input logic                                     i_fe_job_ready,
+    input logic                                     i_est_valid,
+    input est_t                                     i_est,
+    input logic                                     i_late_valid,
+    input logic          [    SLOT_W-1:0]           i_late_slot,
+    input logic                                     i_be_job_ready,
+    input logic                                     i_parity_err_valid,
+    input logic          [    SLOT_W-1:0]           i_parity_err_slot,
+    input logic                                     i_err_valid,
+    input logic          [    SLOT_W-1:0]           i_err_slot,
+    input kill_reason_e                             i_err_reason,
+    input logic                                     i_res_valid,
+    input job_result_t                              i_res,
+    input logic                                     i_enc_job_ready,
+    input logic                                     i_enc_done_valid,
+    input enc_done_t                                i_enc_done,
+    input logic          [         N-1:0]           i_busy,
+    // read only with KILL_RULE
+    input logic          [         N-1:0]           i_busy_crc
 );
 
   logic harq_init_done;
@@ -87,7 +91,7 @@ module mh_ctl_bound_formal
   assign acq_rsp = i_acq_rsp;
   assign rel_ready = i_rel_ready;
 
-`include "mh_ctl_dut.svh"
+  `include "mh_ctl_dut.svh"
 
   // environment state: outstanding requests and how long each side has waited
   logic [2:0] reads_r;
@@ -129,9 +133,9 @@ module mh_ctl_bound_formal
       end else if (i_acq_rsp_valid) begin
         acq_wait_r <= 1'b0;
       end
-      writes_r <= writes_r + 3'(o_w_valid && i_w_ready) - 3'(i_b_valid);
-      fe_wait_r <= wait_next(fe_wait_r, o_fe_job_valid && !i_fe_job_ready);
-      be_wait_r <= wait_next(be_wait_r, o_be_job_valid && !i_be_job_ready);
+      writes_r   <= writes_r + 3'(o_w_valid && i_w_ready) - 3'(i_b_valid);
+      fe_wait_r  <= wait_next(fe_wait_r, o_fe_job_valid && !i_fe_job_ready);
+      be_wait_r  <= wait_next(be_wait_r, o_be_job_valid && !i_be_job_ready);
       enc_wait_r <= wait_next(enc_wait_r, o_enc_job_valid && !i_enc_job_ready);
       rel_wait_r <= wait_next(rel_wait_r, o_rel_valid && !i_rel_ready);
     end
@@ -201,7 +205,7 @@ module mh_ctl_bound_formal
       hand_wait[s] = (dut.dsp_slot_r == SLOT_W'(s))
           && ((o_fe_job_valid && !i_fe_job_ready) || (o_be_job_valid && !i_be_job_ready));
     end
-    busy_wait = i_busy | dut.busy_r;
+    busy_wait  = i_busy | dut.busy_r;
     build_wait = (o_rel_valid && !i_rel_ready) || (dut.cq_in_valid && !dut.cq_in_ready);
   end
 
@@ -219,7 +223,8 @@ module mh_ctl_bound_formal
         if (!stage[s][2]) stage_age_r[s][2] <= '0;
         else if (!build_wait) stage_age_r[s][2] <= wait_next(stage_age_r[s][2], 1'b1);
         if (!stage[s][3]) stage_age_r[s][3] <= '0;
-        else if (!build_wait && !busy_wait[s]) stage_age_r[s][3] <= wait_next(stage_age_r[s][3], 1'b1);
+        else if (!build_wait && !busy_wait[s])
+          stage_age_r[s][3] <= wait_next(stage_age_r[s][3], 1'b1);
       end
     end
   end
@@ -397,5 +402,57 @@ module mh_ctl_bound_formal
     end
   end
 `endif
+
+  // kill rule: o_killed of a slot holds from its kill until a new job is admitted into the slot,
+  // and does not drop while mh_crc shows the slot busy
+  if (KILL_RULE) begin : g_kill_rule
+    logic [N-1:0] killed;
+    logic [N-1:0] killed_prev_r;
+    logic [N-1:0] crc_busy_r;
+
+    assign killed = dut.o_killed;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        killed_prev_r <= '0;
+        crc_busy_r <= '0;
+      end else begin
+        killed_prev_r <= killed;
+        crc_busy_r <= i_busy_crc;
+      end
+    end
+
+    logic p_kill_marks_slot;
+    logic p_killed_held;
+    logic h_killed_free;
+
+    always_comb begin
+      p_kill_marks_slot = !o_kill_valid || killed[o_kill_slot];
+      p_killed_held = (killed_prev_r & crc_busy_r & ~killed) == '0;
+      // a killed slot that has passed the finish stage is not busy in mh_crc
+      h_killed_free = ((killed & (dut.cmpl_r | ~dut.occ_r)) & ~(killed_prev_r & ~crc_busy_r)) == '0;
+    end
+
+`ifdef FORMAL
+    always_comb begin
+      // mh_crc is one of the units whose busy bitmaps mh_ctl sees ORed, and it never starts to
+      // show a slot busy while the slot is killed
+      assume ((i_busy_crc & ~i_busy) == '0);
+      assume ((i_busy_crc & ~crc_busy_r & killed_prev_r) == '0);
+      if (started_r && i_rst_n) begin
+`ifndef KILLED_RULE_ONLY
+        assert (h_killed_free);
+`endif
+        assert (p_kill_marks_slot);
+        assert (p_killed_held);
+      end
+    end
+`else
+    a_kill_marks_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) p_kill_marks_slot);
+    a_killed_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) p_killed_held);
+`endif
+  end
 
 endmodule
