@@ -53,79 +53,57 @@ ctl_killed: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby killed
 
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
-# counterexample (sby status FAIL, return code 2); a pass, an error or an undecided run stops make
+# counterexample (sby status FAIL, return code 2) on the named property; a pass, an error, an
+# undecided run or a failure of any other assertion stops make
 BROKEN := $(abspath $(BUILD))/broken
+BROKEN_TARGETS := ctl_lock_broken ctl_bound_broken ctl_release_broken ctl_killed_broken \
+  ctl_write_broken
 
 # a killed job leaves the finish stage without waiting for its release
-ctl_lock_broken: $(LOCK_PKG)
-	@mkdir -p $(BROKEN)
-	sed 's/B_REL:   if (rec_r.encode || i_rel_ready)/B_REL:   if (rec_r.encode || killed_r || i_rel_ready)/' \
-	  $(RTL)/ctl/mh_ctl_finish.sv > $(BROKEN)/mh_ctl_finish.sv
-	! cmp -s $(RTL)/ctl/mh_ctl_finish.sv $(BROKEN)/mh_ctl_finish.sv
-	sed -e 's#\.\./\.\./rtl/ctl/mh_ctl_finish.sv#$(BROKEN)/mh_ctl_finish.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ram_sp.sv#$(CURDIR)/mh_ram_sp.sv#' -e 's#^mh_ctl_lock_formal.sv#$(CURDIR)/mh_ctl_lock_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
-	  mh_ctl_lock.sby > $(BROKEN)/mh_ctl_lock_broken.sby
-	grep -q 'broken/mh_ctl_finish.sv' $(BROKEN)/mh_ctl_lock_broken.sby
-	$(SBY) -f --prefix $(BROKEN)/mh_ctl_lock $(BROKEN)/mh_ctl_lock_broken.sby bmc; \
-	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_lock_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+ctl_lock_broken: BUG_FILE := ctl/mh_ctl_finish.sv
+ctl_lock_broken: BUG_EDIT := s/B_REL:   if (rec_r.encode || i_rel_ready)/B_REL:   if (rec_r.encode || killed_r || i_rel_ready)/
+ctl_lock_broken: BUG_PROOF := mh_ctl_lock.sby bmc
+ctl_lock_broken: BUG_FAILS := mh_ctl_lock_formal.sv p_free_released
 
 # the last dispatched slot stays locked, so its pending kill waits for the next dispatch
-ctl_bound_broken: $(LOCK_PKG)
-	@mkdir -p $(BROKEN)
-	sed 's/if (dsp_state_r inside {D_READ, D_DATA, D_SEND}) lock\[dsp_slot_r\]/if (dsp_state_r != D_EVENT) lock[dsp_slot_r]/' \
-	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/mh_ctl.sv
-	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/mh_ctl.sv
-	sed -e 's#\.\./\.\./rtl/ctl/mh_ctl.sv#$(BROKEN)/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
-	  mh_ctl_bound.sby > $(BROKEN)/mh_ctl_bound_broken.sby
-	grep -q 'broken/mh_ctl.sv' $(BROKEN)/mh_ctl_bound_broken.sby
-	$(SBY) -f --prefix $(BROKEN)/mh_ctl_bound $(BROKEN)/mh_ctl_bound_broken.sby bmc; \
-	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_bound_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+ctl_bound_broken: BUG_FILE := ctl/mh_ctl.sv
+ctl_bound_broken: BUG_EDIT := s/if (dsp_state_r inside {D_READ, D_DATA, D_SEND}) lock\[dsp_slot_r\]/if (dsp_state_r != D_EVENT) lock[dsp_slot_r]/
+ctl_bound_broken: BUG_PROOF := mh_ctl_bound.sby bmc
+ctl_bound_broken: BUG_FAILS := mh_ctl_bound_formal.sv p_pick_bound
 
 # a killed job is never handed to the completion builder, so it waits in the unit-release stage
-ctl_release_broken: $(LOCK_PKG)
-	@mkdir -p $(BROKEN)/release
-	sed 's/assign fin = occ_r & (res_r | killed_r)/assign fin = occ_r \& res_r/' \
-	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/release/mh_ctl.sv
-	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/release/mh_ctl.sv
-	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl\.sv$$#$(BROKEN)/release/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
-	  mh_ctl_bound.sby > $(BROKEN)/release/mh_ctl_bound_broken.sby
-	grep -q 'broken/release/mh_ctl.sv' $(BROKEN)/release/mh_ctl_bound_broken.sby
-	$(SBY) -f --prefix $(BROKEN)/release/mh_ctl_bound $(BROKEN)/release/mh_ctl_bound_broken.sby release_bmc; \
-	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_release_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
-	grep -q "failed assertion .*mh_ctl_bound_formal.sv:$$(grep -n 'assert (p_release_bound)' mh_ctl_bound_formal.sv | cut -d: -f1)\." \
-	  $(BROKEN)/release/mh_ctl_bound_release_bmc/logfile.txt
+ctl_release_broken: BUG_FILE := ctl/mh_ctl.sv
+ctl_release_broken: BUG_EDIT := s/assign fin = occ_r & (res_r | killed_r)/assign fin = occ_r \& res_r/
+ctl_release_broken: BUG_PROOF := mh_ctl_bound.sby release_bmc
+ctl_release_broken: BUG_FAILS := mh_ctl_bound_formal.sv p_release_bound
 
 # a killed job finishes while a unit still holds it, so a new job can clear the kill under mh_crc
-ctl_killed_broken: $(LOCK_PKG)
-	@mkdir -p $(BROKEN)/killed
-	sed 's/& ~cmpl_r & ~i_busy & ~busy_r & ~lock;/\& ~cmpl_r \& ~lock;/' \
-	  $(RTL)/ctl/mh_ctl.sv > $(BROKEN)/killed/mh_ctl.sv
-	! cmp -s $(RTL)/ctl/mh_ctl.sv $(BROKEN)/killed/mh_ctl.sv
-	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl\.sv$$#$(BROKEN)/killed/mh_ctl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ctl_bound_formal.sv#$(CURDIR)/mh_ctl_bound_formal.sv#' -e 's#^mh_ctl_dut.svh#$(CURDIR)/mh_ctl_dut.svh#' \
-	  mh_ctl_bound.sby > $(BROKEN)/killed/mh_ctl_bound_broken.sby
-	grep -q 'broken/killed/mh_ctl.sv' $(BROKEN)/killed/mh_ctl_bound_broken.sby
-	$(SBY) -f --prefix $(BROKEN)/killed/mh_ctl_bound $(BROKEN)/killed/mh_ctl_bound_broken.sby killed_bmc; \
-	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_killed_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
-	grep -q "failed assertion .*mh_ctl_bound_formal.sv:$$(grep -n 'assert (p_killed_held)' mh_ctl_bound_formal.sv | cut -d: -f1)\." \
-	  $(BROKEN)/killed/mh_ctl_bound_killed_bmc/logfile.txt
+ctl_killed_broken: BUG_FILE := ctl/mh_ctl.sv
+ctl_killed_broken: BUG_EDIT := s/& ~cmpl_r & ~i_busy & ~busy_r & ~lock;/\& ~cmpl_r \& ~lock;/
+ctl_killed_broken: BUG_PROOF := mh_ctl_bound.sby killed_bmc
+ctl_killed_broken: BUG_FAILS := mh_ctl_bound_formal.sv p_killed_held
 
 # the writer never issues a completion again after an error response
-ctl_write_broken:
-	@mkdir -p $(BROKEN)/write
-	sed 's/if ((state_r\[e\] == E_WAIT) && has_room\[e\])/if ((state_r[e] == E_WAIT) \&\& has_room[e] \&\& !retried_r[e])/' \
-	  $(RTL)/ctl/mh_ctl_cpl.sv > $(BROKEN)/write/mh_ctl_cpl.sv
-	! cmp -s $(RTL)/ctl/mh_ctl_cpl.sv $(BROKEN)/write/mh_ctl_cpl.sv
-	sed -e 's#^\.\./\.\./rtl/ctl/mh_ctl_cpl\.sv$$#$(BROKEN)/write/mh_ctl_cpl.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
-	  -e 's#^mh_ctl_cpl_step_formal.sv#$(CURDIR)/mh_ctl_cpl_step_formal.sv#' \
-	  mh_ctl_cpl_step.sby > $(BROKEN)/write/mh_ctl_cpl_step_broken.sby
-	grep -q 'broken/write/mh_ctl_cpl.sv' $(BROKEN)/write/mh_ctl_cpl_step_broken.sby
-	$(SBY) -f --prefix $(BROKEN)/write/mh_ctl_cpl_step $(BROKEN)/write/mh_ctl_cpl_step_broken.sby bmc; \
-	  rc=$$?; if [ $$rc -ne 2 ]; then echo "ctl_write_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
-	grep -q "failed assertion .*mh_ctl_cpl_step_formal.sv:$$(grep -n 'assert (p_write_step)' mh_ctl_cpl_step_formal.sv | cut -d: -f1)\." \
-	  $(BROKEN)/write/mh_ctl_cpl_step_bmc/logfile.txt
+ctl_write_broken: BUG_FILE := ctl/mh_ctl_cpl.sv
+ctl_write_broken: BUG_EDIT := s/if ((state_r\[e\] == E_WAIT) && has_room\[e\])/if ((state_r[e] == E_WAIT) \&\& has_room[e] \&\& !retried_r[e])/
+ctl_write_broken: BUG_PROOF := mh_ctl_cpl_step.sby bmc
+ctl_write_broken: BUG_FAILS := mh_ctl_cpl_step_formal.sv p_write_step
+
+# the copied .sby names the broken file and every other file by its absolute path; the failed
+# property is found by the line of its assertion in the wrapper, which must be exactly one
+$(BROKEN_TARGETS): %: $(LOCK_PKG)
+	@mkdir -p $(BROKEN)/$*
+	sed '$(BUG_EDIT)' $(RTL)/$(BUG_FILE) > $(BROKEN)/$*/$(notdir $(BUG_FILE))
+	! cmp -s $(RTL)/$(BUG_FILE) $(BROKEN)/$*/$(notdir $(BUG_FILE))
+	sed -e 's#^\.\./\.\./rtl/$(BUG_FILE)$$#$(BROKEN)/$*/$(notdir $(BUG_FILE))#' -e 's#\.\./\.\./#$(ROOT)/#g' \
+	  -e 's#^\([a-z0-9_]*\.svh\?\)$$#$(CURDIR)/\1#' $(word 1,$(BUG_PROOF)) > $(BROKEN)/$*/$(word 1,$(BUG_PROOF))
+	grep -qxF '$(BROKEN)/$*/$(notdir $(BUG_FILE))' $(BROKEN)/$*/$(word 1,$(BUG_PROOF))
+	$(SBY) -f --prefix $(BROKEN)/$*/run $(BROKEN)/$*/$(BUG_PROOF); \
+	  rc=$$?; if [ $$rc -ne 2 ]; then echo "$@: expected a counterexample, sby returned $$rc"; exit 1; fi
+	line=$$(grep -n 'assert ($(word 2,$(BUG_FAILS)));' $(word 1,$(BUG_FAILS)) | cut -d: -f1); \
+	  [ "$$(echo $$line | wc -w)" -eq 1 ] || { echo "$@: no single assertion of $(word 2,$(BUG_FAILS))"; exit 1; }; \
+	  grep -q "failed assertion .*$(word 1,$(BUG_FAILS)):$$line\." $(BROKEN)/$*/run_$(word 2,$(BUG_PROOF))/logfile.txt \
+	  || { echo "$@: the counterexample is not on $(word 2,$(BUG_FAILS))"; exit 1; }
 
 # two job slots and four processes for the lock and bound proofs
 $(LOCK_PKG): $(RTL)/common/mh_pkg.sv
