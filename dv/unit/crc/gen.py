@@ -3,6 +3,12 @@ import os
 import random
 import sys
 
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+from coding import crc_register  # noqa: E402
+from tables import block_sizes  # noqa: E402
+
 POLY_A = 0x864CFB
 POLY_B = 0x800063
 INIT_A = 0xFFFFFF
@@ -10,32 +16,8 @@ INIT_B = 0xFFFFFF
 Z = 6144
 
 
-def block_sizes():
-    sizes = []
-    for i in range(188):
-        if i < 60:
-            sizes.append(40 + 8 * i)
-        elif i < 92:
-            sizes.append(528 + 16 * (i - 60))
-        elif i < 124:
-            sizes.append(1056 + 32 * (i - 92))
-        else:
-            sizes.append(2112 + 64 * (i - 124))
-    return sizes
-
-
-def crc24(bits, poly, init):
-    state = init
-    for b in bits:
-        feedback = ((state >> 23) & 1) ^ b
-        state = (state << 1) & 0xFFFFFF
-        if feedback:
-            state ^= poly
-    return state
-
-
 def crc_bits(bits, poly, init):
-    crc = crc24(bits, poly, init)
+    crc = crc_register(bits, poly, init)
     return [(crc >> (23 - i)) & 1 for i in range(24)]
 
 
@@ -96,15 +78,15 @@ def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, erro
     for r, bits in enumerate(blocks):
         # the decoder's own check: the CB CRC, or the TB CRC after the fillers
         if c > 1:
-            ok = crc24(bits, POLY_B, INIT_B) == 0
+            ok = crc_register(bits, POLY_B, INIT_B) == 0
         else:
-            ok = crc24(bits[filler:], POLY_A, INIT_A) == 0
+            ok = crc_register(bits[filler:], POLY_A, INIT_A) == 0
         results.append((int(ok), int(all_zero_cb == r), rng.randint(1, 6)))
     assembled = []
     for r, bits in enumerate(blocks):
         lead = filler if r == 0 else 0
         assembled += bits[lead:len(bits) - (24 if c > 1 else 0)]
-    tb_ok = int(crc24(assembled, POLY_A, INIT_A) == 0)
+    tb_ok = int(crc_register(assembled, POLY_A, INIT_A) == 0)
     written = assembled[:tb_size]
     out_bytes = [int("".join(str(b) for b in written[8 * j:8 * j + 8]), 2) for j in range(tb_size // 8)]
     cb_ok = sum(ok << r for r, (ok, _, _) in enumerate(results))
@@ -171,7 +153,7 @@ def main():
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:
         assert j["tb_ok"] == 0 and j["cb_ok"] == 0 and not any(j["bytes"])
-        assert crc24([0] * (j["tb_size"] + 24), POLY_A, 0) == 0
+        assert crc_register([0] * (j["tb_size"] + 24), POLY_A, 0) == 0
     assert jobs[0]["c"] == 1 and jobs[0]["filler"] > 0
     assert jobs[1]["c"] == 3 and jobs[1]["filler"] > 0
     for j in jobs[16:18]:

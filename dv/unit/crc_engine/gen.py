@@ -3,20 +3,15 @@ import os
 import random
 import sys
 
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+from coding import crc_register  # noqa: E402
+
 POLY_A = 0x864CFB
 POLY_B = 0x800063
 INIT_RESET = 0xFFFFFF
 MAX_LEAD_BYTES = 7
-
-
-def crc_bitwise(bits, poly, init):
-    state = init
-    for b in bits:
-        feedback = ((state >> 23) & 1) ^ b
-        state = (state << 1) & 0xFFFFFF
-        if feedback:
-            state ^= poly
-    return state
 
 
 def main():
@@ -42,11 +37,11 @@ def main():
                 bits = [rng.getrandbits(1) for _ in range(8 * n_bytes)]
                 # append the crc so that the remainder check sees zero for some cases
                 if kind == "lead" or rng.random() < 0.3:
-                    crc = crc_bitwise(bits, poly, init)
+                    crc = crc_register(bits, poly, init)
                     bits += [(crc >> (23 - i)) & 1 for i in range(24)]
             # leading zero bytes that the engine reads but the message does not contain
             lead = rng.randint(1, MAX_LEAD_BYTES) if kind == "lead" else 0
-            expected = crc_bitwise(bits, poly, init)
+            expected = crc_register(bits, poly, init)
             cases.append((poly_a, poly_b, init_a, init_b, select, lead, [0] * (8 * lead) + bits, expected))
     with open(os.path.join(out_dir, "crc_cases.txt"), "w") as f:
         f.write("%d\n" % len(cases))
