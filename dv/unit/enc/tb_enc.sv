@@ -497,16 +497,7 @@ module tb_enc;
         $display("TEST FAILED: jobs.txt line %0d unparsed", n);
         $finish;
       end
-      j_done[n] = 0;
-      j_error_cycle[n] = -1;
-      j_kill_cycle[n] = -1;
-      j_aw[n] = 0;
-      j_b[n] = 0;
-      j_ar[n] = 0;
-      j_r[n] = 0;
-      j_wb[n] = 0;
-      j_blocks[n] = 0;
-      j_max_gap[n] = 0;
+      clear_job(n);
     end
     $fclose(fd);
     $readmemh("in.hex", in_bytes);
@@ -657,7 +648,7 @@ module tb_enc;
     if (busy != '0) fail($sformatf("busy %h left at the end", busy));
   endtask
 
-  task automatic forget(input int n);
+  task automatic clear_job(input int n);
     j_done[n] = 0;
     j_error_cycle[n] = -1;
     j_kill_cycle[n] = -1;
@@ -668,6 +659,10 @@ module tb_enc;
     j_wb[n] = 0;
     j_blocks[n] = 0;
     j_max_gap[n] = 0;
+  endtask
+
+  task automatic forget(input int n);
+    clear_job(n);
     for (int i = 0; i < j_exp_len[n]; i++) mem.delete(j_out[n] + i);
   endtask
 

@@ -39,22 +39,68 @@ module tb_seg;
     end
   end
 
+  // one line of a vector file: request, then the expected response
+  typedef struct {
+    int tb;
+    int m;
+    int rb;
+    int legal;
+    int c;
+    int cm;
+    int kp;
+    int km;
+    int kpi;
+    int kmi;
+    int f;
+    int es;
+    int el;
+    int ns;
+  } vector_t;
+
   int fd;
   int n_cases = 0;
   int n_legal = 0;
   int n_errors = 0;
   int max_latency = 0;
 
-  task automatic check_field(input string name, input int got, input int exp, input int tb,
-                             input int m, input int rb);
+  task automatic open_vectors(input string name);
+    fd = $fopen(name, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: %s missing", name);
+      $finish;
+    end
+  endtask
+
+  function automatic bit read_vector(output vector_t v);
+    return $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        v.tb,
+        v.m,
+        v.rb,
+        v.legal,
+        v.c,
+        v.cm,
+        v.kp,
+        v.km,
+        v.kpi,
+        v.kmi,
+        v.f,
+        v.es,
+        v.el,
+        v.ns
+    ) == 14;
+  endfunction
+
+  task automatic check_field(input string name, input int got, input int exp, input vector_t v);
     if (got != exp) begin
       n_errors++;
       if (n_errors < 20)
         $display(
             "mismatch tb_size=%0d mod=%0d num_rb=%0d %s: got %0d expected %0d",
-            tb,
-            m,
-            rb,
+            v.tb,
+            v.m,
+            v.rb,
             name,
             got,
             exp
@@ -62,30 +108,28 @@ module tb_seg;
     end
   endtask
 
-  task automatic check_response(input int tb, input int m, input int rb, input int legal,
-                                input int c, input int cm, input int kp, input int km,
-                                input int kpi, input int kmi, input int f, input int es,
-                                input int el, input int ns);
+  task automatic check_response(input vector_t v);
     n_cases++;
-    check_field("legal", int'(seg_legal), legal, tb, m, rb);
-    if (legal != 0) begin
+    check_field("legal", int'(seg_legal), v.legal, v);
+    if (v.legal != 0) begin
       n_legal++;
-      check_field("c", int'(seg.c), c, tb, m, rb);
-      check_field("c_minus", int'(seg.c_minus), cm, tb, m, rb);
-      check_field("k_plus", int'(seg.k_plus), kp, tb, m, rb);
-      check_field("k_minus", int'(seg.k_minus), km, tb, m, rb);
-      check_field("k_plus_idx", int'(seg.k_plus_idx), kpi, tb, m, rb);
-      check_field("k_minus_idx", int'(seg.k_minus_idx), kmi, tb, m, rb);
-      check_field("filler", int'(seg.filler), f, tb, m, rb);
-      check_field("e_small", int'(seg.e_small), es, tb, m, rb);
-      check_field("e_large", int'(seg.e_large), el, tb, m, rb);
-      check_field("n_small", int'(seg.n_small), ns, tb, m, rb);
-      check_field("k_of_idx", int'(k_of_idx(seg.k_plus_idx)), kp, tb, m, rb);
+      check_field("c", int'(seg.c), v.c, v);
+      check_field("c_minus", int'(seg.c_minus), v.cm, v);
+      check_field("k_plus", int'(seg.k_plus), v.kp, v);
+      check_field("k_minus", int'(seg.k_minus), v.km, v);
+      check_field("k_plus_idx", int'(seg.k_plus_idx), v.kpi, v);
+      check_field("k_minus_idx", int'(seg.k_minus_idx), v.kmi, v);
+      check_field("filler", int'(seg.filler), v.f, v);
+      check_field("e_small", int'(seg.e_small), v.es, v);
+      check_field("e_large", int'(seg.e_large), v.el, v);
+      check_field("n_small", int'(seg.n_small), v.ns, v);
+      check_field("k_of_idx", int'(k_of_idx(seg.k_plus_idx)), v.kp, v);
     end
   endtask
 
   initial begin
-    int tb, m, rb, legal, c, cm, kp, km, kpi, kmi, f, es, el, ns, latency;
+    vector_t v;
+    int latency;
     int n_back_to_back;
     seg_valid = 1'b0;
     seg_tb_size = '0;
@@ -93,35 +137,15 @@ module tb_seg;
     seg_num_rb = '0;
     repeat (4) @(posedge i_clk);
     i_rst_n <= 1'b1;
-    fd = $fopen("seg_vectors.txt", "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: seg_vectors.txt missing");
-      $finish;
-    end
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
-        tb,
-        m,
-        rb,
-        legal,
-        c,
-        cm,
-        kp,
-        km,
-        kpi,
-        kmi,
-        f,
-        es,
-        el,
-        ns
-    ) == 14) begin
+    open_vectors("seg_vectors.txt");
+    forever begin
+      if (!read_vector(v)) break;
       @(posedge i_clk);
       while (!seg_ready) @(posedge i_clk);
       seg_valid <= 1'b1;
-      seg_tb_size <= TB_W'(tb);
-      seg_modulation <= mod_e'(m);
-      seg_num_rb <= RB_W'(rb);
+      seg_tb_size <= TB_W'(v.tb);
+      seg_modulation <= mod_e'(v.m);
+      seg_num_rb <= RB_W'(v.rb);
       @(posedge i_clk);
       seg_valid <= 1'b0;
       latency = 0;
@@ -134,40 +158,20 @@ module tb_seg;
         end
       end
       if (latency > max_latency) max_latency = latency;
-      check_response(tb, m, rb, legal, c, cm, kp, km, kpi, kmi, f, es, el, ns);
+      check_response(v);
     end
     $fclose(fd);
 
     // back to back: valid stays high and the next request is shown with each response
-    fd = $fopen("seg_back_to_back.txt", "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: seg_back_to_back.txt missing");
-      $finish;
-    end
+    open_vectors("seg_back_to_back.txt");
     n_back_to_back = 0;
     @(posedge i_clk);
-    while ($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
-        tb,
-        m,
-        rb,
-        legal,
-        c,
-        cm,
-        kp,
-        km,
-        kpi,
-        kmi,
-        f,
-        es,
-        el,
-        ns
-    ) == 14) begin
+    forever begin
+      if (!read_vector(v)) break;
       seg_valid <= 1'b1;
-      seg_tb_size <= TB_W'(tb);
-      seg_modulation <= mod_e'(m);
-      seg_num_rb <= RB_W'(rb);
+      seg_tb_size <= TB_W'(v.tb);
+      seg_modulation <= mod_e'(v.m);
+      seg_num_rb <= RB_W'(v.rb);
       latency = 0;
       do begin
         @(posedge i_clk);
@@ -178,7 +182,7 @@ module tb_seg;
         end
       end while (!seg_rsp_valid);
       if (latency > max_latency) max_latency = latency;
-      check_response(tb, m, rb, legal, c, cm, kp, km, kpi, kmi, f, es, el, ns);
+      check_response(v);
       n_back_to_back++;
     end
     seg_valid <= 1'b0;
