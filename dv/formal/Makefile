@@ -13,8 +13,7 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken sim \
-  sim_bus sim_harq_table sim_ctl_cpl_step lint clean
+  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken clean
 
 all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_cpl_step ctl_write_broken ctl_enc ctl_lock \
   ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken
@@ -125,55 +124,42 @@ $(SLOTS4_PKG): $(RTL)/common/mh_pkg.sv
 	sed -e 's/N_JOB_SLOTS = 64;/N_JOB_SLOTS = 4;/' -e 's/SLOT_W = 6;/SLOT_W = 2;/' $< > $@
 	@grep -q 'N_JOB_SLOTS = 4;' $@ && grep -q 'SLOT_W = 2;' $@
 
+# sources of the concurrent form of each wrapper
+bus_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv $(RTL)/bus/mh_bus_arb.sv \
+  $(RTL)/bus/mh_bus.sv mh_bus_formal.sv
+harq_table_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv $(RTL)/common/mh_ram_check.sv \
+  $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv
+ctl_fetch_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/common/mh_fifo.sv \
+  $(RTL)/ctl/mh_ctl_fetch.sv mh_ctl_fetch_formal.sv
+ctl_cpl_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/common/mh_fifo.sv \
+  $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_formal.sv
+ctl_cpl_FLAGS := +define+PROGRESS
+ctl_enc_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/ctl/mh_ctl_enc.sv \
+  mh_ctl_enc_formal.sv
+ctl_cpl_step_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/common/mh_fifo.sv \
+  $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_step_formal.sv
+
 # concurrent forms of the properties under random stimulus
-sim: sim_bus sim_harq_table sim_ctl_cpl_step
+SIM_TARGETS := sim_bus sim_harq_table sim_ctl_cpl_step
+.PHONY: sim $(SIM_TARGETS)
 
-sim_bus:
-	@mkdir -p $(BUILD)/sim_bus
-	$(VERILATOR) $(VFLAGS) $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
-	  $(RTL)/bus/mh_bus_arb.sv $(RTL)/bus/mh_bus.sv mh_bus_formal.sv tb_mh_bus_formal.sv \
-	  --top-module tb_mh_bus_formal -Mdir $(BUILD)/sim_bus/obj > $(BUILD)/sim_bus/build.log 2>&1 \
-	  || (tail -30 $(BUILD)/sim_bus/build.log; exit 1)
-	cd $(BUILD)/sim_bus && ./obj/Vtb_mh_bus_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
-	@grep -q "TEST PASSED" $(BUILD)/sim_bus/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/sim_bus/sim.log
+sim: $(SIM_TARGETS)
 
-sim_harq_table:
-	@mkdir -p $(BUILD)/sim_harq_table
-	$(VERILATOR) $(VFLAGS) $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
-	  $(RTL)/common/mh_ram_check.sv $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
-	  tb_mh_harq_table_formal.sv --top-module tb_mh_harq_table_formal \
-	  -Mdir $(BUILD)/sim_harq_table/obj > $(BUILD)/sim_harq_table/build.log 2>&1 \
-	  || (tail -30 $(BUILD)/sim_harq_table/build.log; exit 1)
-	cd $(BUILD)/sim_harq_table && ./obj/Vtb_mh_harq_table_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
-	@grep -q "TEST PASSED" $(BUILD)/sim_harq_table/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/sim_harq_table/sim.log
-
-sim_ctl_cpl_step:
-	@mkdir -p $(BUILD)/sim_ctl_cpl_step
-	$(VERILATOR) $(VFLAGS) $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/common/mh_fifo.sv \
-	  $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_step_formal.sv tb_mh_ctl_cpl_step_formal.sv \
-	  --top-module tb_mh_ctl_cpl_step_formal -Mdir $(BUILD)/sim_ctl_cpl_step/obj \
-	  > $(BUILD)/sim_ctl_cpl_step/build.log 2>&1 || (tail -30 $(BUILD)/sim_ctl_cpl_step/build.log; exit 1)
-	cd $(BUILD)/sim_ctl_cpl_step && ./obj/Vtb_mh_ctl_cpl_step_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
-	@grep -q "TEST PASSED" $(BUILD)/sim_ctl_cpl_step/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/sim_ctl_cpl_step/sim.log
+$(SIM_TARGETS): sim_%:
+	@mkdir -p $(BUILD)/$@
+	$(VERILATOR) $(VFLAGS) $($*_SOURCES) tb_mh_$*_formal.sv --top-module tb_mh_$*_formal \
+	  -Mdir $(BUILD)/$@/obj > $(BUILD)/$@/build.log 2>&1 || (tail -30 $(BUILD)/$@/build.log; exit 1)
+	cd $(BUILD)/$@ && ./obj/Vtb_mh_$*_formal +verilator+rand+reset+2 +verilator+seed+1 | tee sim.log
+	@grep -q "TEST PASSED" $(BUILD)/$@/sim.log && ! grep -q -e "TEST FAILED" -e "%Error" $(BUILD)/$@/sim.log
 
 # the concurrent forms of every wrapper must at least build
-lint:
-	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
-	  $(RTL)/bus/mh_bus_arb.sv $(RTL)/bus/mh_bus.sv mh_bus_formal.sv --top-module mh_bus_formal
-	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv \
-	  $(RTL)/common/mh_ram_check.sv $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv \
-	  --top-module mh_harq_table_formal
-	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
-	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_fetch.sv mh_ctl_fetch_formal.sv \
-	  --top-module mh_ctl_fetch_formal
-	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
-	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_formal.sv +define+PROGRESS \
-	  --top-module mh_ctl_cpl_formal
-	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
-	  $(RTL)/ctl/mh_ctl_enc.sv mh_ctl_enc_formal.sv --top-module mh_ctl_enc_formal
-	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
-	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_step_formal.sv \
-	  --top-module mh_ctl_cpl_step_formal
+LINT_TARGETS := lint_bus lint_harq_table lint_ctl_fetch lint_ctl_cpl lint_ctl_enc lint_ctl_cpl_step
+.PHONY: lint $(LINT_TARGETS)
+
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint_%:
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $($*_SOURCES) $($*_FLAGS) --top-module mh_$*_formal
 
 clean:
 	rm -rf $(BUILD)
