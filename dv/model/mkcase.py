@@ -271,6 +271,13 @@ class CaseBuilder:
                         result.num_cb, result.cb_crc_ok, out_bytes)
         return result
 
+    def single_job(self, entry):
+        # the only job of a case: sent, rendered into the stream, admitted and completed
+        self.transmit(entry)
+        self.render()
+        self.admit(entry)
+        return self.complete(entry)
+
     def decode_alone(self, entry):
         """Outcome of the job's own transmission without stored values, for checking a case."""
         return rx.decode_soft(entry.desc, self.receive(entry), self.config).status
@@ -545,10 +552,7 @@ def case_qpsk_k40(seed):
     b = CaseBuilder("qpsk_k40", seed)
     b.add_carrier(0, 40, 2, default_channel(seed))
     job = decode_job(b, tb_size=8, num_rb=1, rb_start=17, proc=3, root=5, n_cs=2, seed_idx=1)
-    b.transmit(job)
-    b.render()
-    b.admit(job)
-    b.complete(job)
+    b.single_job(job)
     b.notes.append("one QPSK job, TB 8 bits, K 40 with 8 fillers, M 1, E 288 wraps the"
                    " circular buffer of 132 bits; stream is subframes 40 and 41 and one"
                    " symbol of 42; the job is on subframe 41")
@@ -559,10 +563,7 @@ def case_qpsk_small(seed):
     b = CaseBuilder("qpsk_small", seed)
     b.add_carrier(0, 200, 2, default_channel(seed))
     job = decode_job(b, tb_size=976, num_rb=6, rb_start=30, proc=7, root=37, n_cs=5, seed_idx=2)
-    b.transmit(job)
-    b.render()
-    b.admit(job)
-    b.complete(job)
+    b.single_job(job)
     b.notes.append("one QPSK job, TB 976 bits, K 1008 with 8 fillers, M 6")
     return b
 
@@ -572,10 +573,7 @@ def case_qpsk_multi_cb(seed):
     b.add_carrier(0, 1022, 2, default_channel(seed))
     job = decode_job(b, tb_size=8000, num_rb=50, rb_start=25, proc=12, root=101, n_cs=9,
                      seed_idx=3, rv=1)
-    b.transmit(job)
-    b.render()
-    b.admit(job)
-    b.complete(job)
+    b.single_job(job)
     b.notes.append("one QPSK job with two code blocks (K 4032 and 4096, 56 fillers), M 50,"
                    " rv 1, subframe numbers 1022 and 1023 then marker 0")
     return b
@@ -741,10 +739,7 @@ def case_qam16(seed):
     b.add_carrier(0, 140, 2, default_channel(seed))
     job = decode_job(b, tb_size=3000, num_rb=9, rb_start=60, modulation=1, proc=14, root=97,
                      n_cs=1, seed_idx=9)
-    b.transmit(job)
-    b.render()
-    b.admit(job)
-    b.complete(job)
+    b.single_job(job)
     b.notes.append("one 16QAM job, TB 3000 bits, one code block (K 3072, 48 fillers), M 9 so"
                    " the inverse DFT runs radix 3, code rate 0.58")
     return b
@@ -755,10 +750,7 @@ def case_qam64(seed):
     b.add_carrier(0, 880, 2, default_channel(seed))
     job = decode_job(b, tb_size=2400, num_rb=5, rb_start=93, modulation=2, proc=15, root=53,
                      n_cs=10, seed_idx=10, rv=3)
-    b.transmit(job)
-    b.render()
-    b.admit(job)
-    b.complete(job)
+    b.single_job(job)
     b.notes.append("one 64QAM job, TB 2400 bits, one code block (K 2432, 8 fillers), M 5 at"
                    " the top of the band so the inverse DFT runs radix 5, rv 3, code rate 0.56")
     return b
@@ -1125,10 +1117,7 @@ def case_qam256_m75(seed):
     b.add_carrier(0, 75, 2, default_channel(seed, snr_db=40.0))
     job = decode_job(b, tb_size=24000, num_rb=75, rb_start=10, modulation=3, proc=18, root=223,
                      n_cs=5, seed_idx=8)
-    b.transmit(job)
-    b.render()
-    b.admit(job)
-    result = b.complete(job)
+    result = b.single_job(job)
     if result.status != rx.OK:
         raise AssertionError("qam256_m75: the job must pass")
     saturated = np.mean(np.abs(b.receive(job)) == coding.LLR_MAX)
@@ -1496,10 +1485,7 @@ def case_qpsk_full_band(seed):
     b.add_carrier(0, 990, 2, default_channel(seed))
     job = decode_job(b, tb_size=16000, num_rb=100, rb_start=0, proc=27, root=1187, n_cs=10,
                      seed_idx=15)
-    b.transmit(job)
-    b.render()
-    b.admit(job)
-    result = b.complete(job)
+    result = b.single_job(job)
     if result.status != rx.OK or result.num_cb < 2:
         raise AssertionError("qpsk_full_band: the job must pass with several code blocks")
     b.notes.append("one QPSK job over the whole band (M 100 at RB 0), TB 16000 bits in three"
