@@ -129,10 +129,10 @@ bus_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv $(RTL)/bus/mh_bu
   $(RTL)/bus/mh_bus.sv mh_bus_formal.sv
 harq_table_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/common/mh_fifo.sv $(RTL)/common/mh_ram_check.sv \
   $(RTL)/common/mh_ram_sp.sv $(RTL)/harq/mh_harq_table.sv mh_harq_table_formal.sv
-ctl_fetch_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/common/mh_fifo.sv \
-  $(RTL)/ctl/mh_ctl_fetch.sv mh_ctl_fetch_formal.sv
-ctl_cpl_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/common/mh_fifo.sv \
-  $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_formal.sv
+ctl_fetch_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv mh_formal_ring_pkg.sv \
+  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_fetch.sv mh_ctl_fetch_formal.sv
+ctl_cpl_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv mh_formal_ring_pkg.sv \
+  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_formal.sv
 ctl_cpl_FLAGS := +define+PROGRESS
 ctl_enc_SOURCES := $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv $(RTL)/ctl/mh_ctl_enc.sv \
   mh_ctl_enc_formal.sv

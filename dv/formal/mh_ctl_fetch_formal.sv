@@ -1,6 +1,7 @@
 module mh_ctl_fetch_formal
   import mh_pkg::*;
   import mh_ctl_pkg::*;
+  import mh_formal_ring_pkg::*;
 #(
     parameter  int DEPTH = 4,
     localparam int CNT_W = $clog2(DEPTH + 1),
@@ -66,20 +67,6 @@ module mh_ctl_fetch_formal
 
   assign wrap_mask = RING_IDX_W'((32'd2 << i_desc_size) - 32'd1);
   assign entries   = (RING_IDX_W + 1)'(32'd1 << i_desc_size);
-
-  function automatic logic [AXI_ADDR_W-1:0] entry_addr(input logic [AXI_ADDR_W-1:0] base,
-                                                       input logic [RING_IDX_W-1:0] idx,
-                                                       input logic [RING_SIZE_W-1:0] n);
-    logic [RING_IDX_W-1:0] entry;
-    entry = idx % RING_IDX_W'(32'd1 << n);
-    return base + AXI_ADDR_W'(entry) * AXI_ADDR_W'(32);
-  endfunction
-
-  function automatic logic [RING_IDX_W-1:0] distance(input logic [RING_IDX_W-1:0] to,
-                                                     input logic [RING_IDX_W-1:0] from,
-                                                     input logic [RING_IDX_W-1:0] mask);
-    return (to - from) & mask;
-  endfunction
 
   // reference ring positions: next read issued, next read returned, next descriptor out
   logic ar_hs;
