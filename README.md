@@ -306,6 +306,9 @@ and not every unit has a routed layout.
   reading 1 with no injection held. The specification states these outcomes
   of the RTL (Concurrent requests, design review row C23); the case stays as
   the record of the missing cancel.
+- The concurrent forms of the formal wrappers (`make -C dv/formal sim lint`)
+  are not part of CI, and the kill rule's concurrent form is not built by
+  them.
 - The master port's valid outputs are registers with the synchronous reset,
   so they go low at the first clock edge of reset rather than when `i_rst_n`
   falls (`doc/interface.rst`, Reset).
