@@ -20,14 +20,14 @@ CAP = 6
 SCALE = 6
 WATCHDOG = 0xFFFFF
 EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait",
-          "restart", "parity_sys"]
+          "restart", "parity_sys", "kill_last", "slow_out"]
 KILL_TIMEOUT = 2
 KILL_PARITY = 3
 ERROR_REASON = {"parity_input": KILL_PARITY, "parity_ext": KILL_PARITY, "parity_sys": KILL_PARITY,
                 "timeout": KILL_TIMEOUT}
-KILLED = ("kill", "kill_load", "kill_wait")
+KILLED = ("kill", "kill_load", "kill_wait", "kill_last")
 # events that need the decoder idle when the block arrives
-ALONE = ("parity_ext", "kill", "timeout")
+ALONE = ("parity_ext", "kill", "timeout", "kill_last")
 TABLE_6144 = [(263, 480), (385, 384)]
 HIGH = 2.0
 
@@ -168,6 +168,12 @@ def error_path_blocks(add, sys_k, long_k, long_es_n0):
     add(make("restart", 1008, HIGH, 72, early=0, event="restart"))
     add(make("restart_beat", 528, HIGH, 73, early=0, c=2, cb=1, event="restart"))
     add(make("restart_zero", 40, HIGH, 74, early=0, filler=8, kind="zero", event="restart"))
+    # a kill that arrives with the last beat of a block
+    add(make("kill_last", 1008, HIGH, 77, event="kill_last"))
+    add(make("after_kill_last", 528, HIGH, 78))
+    # a short block that ends its decode while the block before it still leaves slowly
+    add(make("slow_out", 1024, HIGH, 79, event="slow_out"))
+    add(make("behind_slow_out", 40, HIGH, 86, filler=8))
 
 
 # a restarted block first receives part of another codeword

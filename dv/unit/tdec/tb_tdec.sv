@@ -17,6 +17,10 @@ module tb_tdec
   localparam int EV_KILL_WAIT = 6;
   localparam int EV_RESTART = 7;
   localparam int EV_PARITY_SYS = 8;
+  localparam int EV_KILL_LAST = 9;
+  localparam int EV_SLOW_OUT = 10;
+  // output ready while a slow_out block leaves
+  localparam int SLOW_READY_PERCENT = 4;
   // cycles into the second half-iteration before the systematic copy is corrupted, after the
   // last copy write of the first one
   localparam int SYS_FLIP_DELAY = 4;
@@ -92,6 +96,9 @@ module tb_tdec
   int                             accepted;
   logic                           full_rate;
   int                             fd_out;
+  int                             slow_block;
+  int                             kill_last_hits;
+  int                             end_held_cycles;
 
   mh_crc_matrix u_matrix (
       .i_clk   (i_clk),
@@ -323,7 +330,20 @@ module tb_tdec
       dec_valid   = 1'b0;
     end
 
+    if (blk_event[b] == EV_SLOW_OUT) slow_block = b;
+
     for (int n = 0; n < n_beats; n++) begin
+      // the kill goes out in the cycle the last beat is offered
+      if (blk_event[b] == EV_KILL_LAST && n == n_beats - 1) begin
+        kill_queue.push_back(b % N_JOB_SLOTS);
+        kill_due.push_back(cycle);
+        resolved[b] = 1;
+        @(negedge i_clk);
+        full_rate = 1'b1;
+        offer(b, n, 1'b0);
+        full_rate = blk_full_rate[b] != 0;
+        return;
+      end
       offer(b, n, 1'b0);
       // the rest of a block killed in its load never arrives
       if (blk_event[b] == EV_KILL_LOAD && n == n_beats / 2) begin
@@ -352,6 +372,9 @@ module tb_tdec
     inject_input = 1'b0;
     inject_ext = 1'b0;
     full_rate = 1'b0;
+    slow_block = -1;
+    kill_last_hits = 0;
+    end_held_cycles = 0;
     errors = 0;
     cycle = 0;
     for (int b = 0; b < MAX_BLOCKS; b++) begin
@@ -373,6 +396,18 @@ module tb_tdec
       $display("ERROR: busy %h after the last block", busy);
       errors++;
     end
+    for (int b = 0; b < n_blocks; b++) begin
+      if (blk_event[b] == EV_KILL_LAST && kill_last_hits == 0) begin
+        $display("ERROR: no kill met the last beat of its block");
+        errors++;
+      end
+      if (blk_event[b] == EV_SLOW_OUT && end_held_cycles == 0) begin
+        $display("ERROR: no decoded block waited behind the slow output");
+        errors++;
+      end
+    end
+    $display("kill with the last beat %0d, decoded block held behind the output %0d cycles",
+             kill_last_hits, end_held_cycles);
     $fclose(fd_out);
     $display("%0d blocks in %0d cycles, %0d testbench errors", n_blocks, cycle, errors);
     if (errors == 0 && n_blocks > 0) $display("TEST PASSED");
@@ -459,7 +494,16 @@ module tb_tdec
 
   // output collection
   always @(posedge i_clk) begin
-    bits_ready <= full_rate || ($urandom_range(99) < READY_PERCENT);
+    bits_ready <= full_rate ||
+        ($urandom_range(99) < (slow_block >= 0 ? SLOW_READY_PERCENT : READY_PERCENT));
+  end
+
+  // reach of the kill_last and slow_out cases
+  always @(posedge i_clk) begin
+    if (i_rst_n && kill_valid && dec_valid && dec_ready && dec_beat.last &&
+        kill_slot == dec_hdr.slot)
+      kill_last_hits++;
+    if (i_rst_n && u_dut.state_r == u_dut.S_END && u_dut.out_active_r) end_held_cycles++;
   end
 
   always @(posedge i_clk) begin
@@ -483,6 +527,7 @@ module tb_tdec
         errors++;
       end
       if (bits.last) begin
+        if (b == slow_block) slow_block = -1;
         $fwrite(fd_out, "%0d OUT %0d %0d %0d %0d %0d %s\n", b, result.crc_ok, result.all_zero,
                 result.iterations, cycle, out_beat[b], out_words[b]);
         resolved[b] = 1;
