@@ -412,6 +412,57 @@ module tb_harq;
     stg_valid <= 1'b0;
   endtask
 
+  // A block of a killed slot, as a late hand-over from mh_rrec would give it: every beat is
+  // taken, and nothing reaches the decoder or the memory.
+  int late_dec_beats = 0;
+  int fetch_waits = 0;
+  logic fetch_busy;
+  int late_slot = -1;
+
+  assign fetch_busy = u_dut.u_comb.i_fetch_busy;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && dec_valid && late_slot >= 0 && dec_hdr.slot == SLOT_W'(late_slot))
+      late_dec_beats++;
+    if (i_rst_n && u_dut.u_comb.bk_r == u_dut.u_comb.BK_WAIT_FETCH && fetch_busy) fetch_waits++;
+  end
+
+  task automatic send_late_block(input int slot, input int proc, input int k);
+    cb_hdr_t h;
+    int n_ar_before;
+    int n_aw_before;
+    int beats;
+    int taken;
+    logic [3:0][2:0][STAGE_W-1:0] sums;
+    // the beat that the killed block offered in the kill cycle is not part of the late block
+    @(posedge i_clk);
+    late_slot = slot;
+    n_ar_before = n_ar;
+    n_aw_before = n_aw;
+    h = '0;
+    h.slot = SLOT_W'(slot);
+    h.c = C_W'(1);
+    h.k = K_W'(k);
+    h.harq_proc = PROC_W'(proc);
+    h.harq_mode = HM_RETX;
+    h.last_cb = 1'b1;
+    beats = (k + 4) / 4;
+    taken = 0;
+    while (taken < beats) begin
+      for (int j = 0; j < 4; j++) for (int p = 0; p < 3; p++) sums[j][p] = STAGE_W'($urandom());
+      stg_valid <= 1'b1;
+      stg_hdr <= h;
+      stg <= {sums, taken == beats - 1};
+      @(posedge i_clk);
+      while (!stg_ready) @(posedge i_clk);
+      taken++;
+    end
+    stg_valid <= 1'b0;
+    @(posedge i_clk);
+    check(n_aw == n_aw_before, "write burst for a late block of a killed slot");
+    check(n_ar == n_ar_before, "read burst for a late block of a killed slot");
+  endtask
+
   task automatic acquire(input int slot, input int proc, input bit ndi, input int tb,
                          input acq_result_e exp_result, input harq_mode_e exp_mode,
                          input bit exp_nsd);
@@ -653,17 +704,32 @@ module tb_harq;
     b_error_burst.delete();
     expect_entry(15, 0, 0, 0, 0, "write error");
 
-    // kill inside a retransmitted block
+    // kill inside a retransmitted block; a late block of the killed slot and a retransmission
+    // of another process follow at once, while the aborted fetch still has reads outstanding
     $display("cycle %0d: kill inside a retransmitted block", cycle);
     acquire(16, 5, 0, 3000, ACQ_GRANTED, HM_NEW, 0);
     send_block(16, 5, 0, 1, 6144, HM_NEW, 0, 1, -1);
     drain_outputs();
     release_proc(16, 5, 0, 0, 0);
+    acquire(18, 25, 0, 1000, ACQ_GRANTED, HM_NEW, 1);
+    send_block(18, 25, 0, 1, 1056, HM_NEW, 0, 1, -1);
+    drain_outputs();
+    release_proc(18, 25, 0, 0, 0);
     compare_memory("before the kill");
     acquire(17, 5, 0, 3000, ACQ_GRANTED, HM_RETX, 0);
+    acquire(19, 25, 0, 1000, ACQ_GRANTED, HM_RETX, 0);
     send_block(17, 5, 0, 1, 6144, HM_RETX, 1, 1, 700);
+    check(fetch_busy, "no fetch outstanding after the kill");
+    send_late_block(17, 5, 120);
+    send_block(19, 25, 0, 1, 1056, HM_RETX, 1, 1, -1);
     drain_outputs();
+    check(late_dec_beats == 0, $sformatf("%0d decoder beats of the late block", late_dec_beats));
+    check(fetch_waits != 0, "the retransmission did not wait for the aborted fetch");
     release_proc(17, 5, 1, 0, 0);
+    release_proc(19, 25, 0, 0, 0);
+    // the killed block's issued bursts may have rewritten its process, which is invalidated
+    for (int n = 0; n < (6144 + 4 + 13) / 14; n++) ref_mem.delete(block_beat(5, 0) + n);
+    compare_memory("after the kill");
     expect_entry(5, 0, 0, 0, 0, "killed job");
 
     // acquire and flush of one entry in consecutive cycles go through the bypass
