@@ -63,9 +63,10 @@ def segment(tb_size):
 # kill points: none, in the input stream, as the last burst address is shown, after the last
 # write data beat, just after the last input beat; then with every beat of the job still sent:
 # before its first beat, in the middle of a block, with the last beat, and after the last beat
-# while the output writes are held back, and in the cycle of its first beat
+# while the output writes are held back, in the cycle of its first beat, and after the last
+# beat while its burst waits behind a held burst of the job before it
 KILLS = ["none", "input", "last_aw", "last_w", "input_done", "first", "middle", "last_beat",
-         "before_write", "with_first"]
+         "before_write", "with_first", "queued"]
 
 
 def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
@@ -167,6 +168,10 @@ def main():
         make_job(rng, 21, 4584, 0x0100260000, kill="with_first", idle_after=True),
         make_job(rng, 22, 15000, 0x0100270000, kill="with_first"),
         make_job(rng, 23, 608, 0x0100280000),
+        # a job whose burst is queued behind the held burst of the job before it when killed
+        make_job(rng, 24, 608, 0x0100290000),
+        make_job(rng, 25, 608, 0x01002A0000, kill="queued"),
+        make_job(rng, 26, 2000, 0x01002B0000),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:

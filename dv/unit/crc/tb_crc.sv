@@ -19,6 +19,9 @@ module tb_crc;
   localparam int KILL_LAST_BEAT = 7;
   localparam int KILL_BEFORE_WRITE = 8;
   localparam int KILL_WITH_FIRST = 9;
+  localparam int KILL_QUEUED = 10;
+  // a queued job is killed this many cycles after its last beat, once its burst is queued
+  localparam int QUEUED_DELAY = 6;
   // kill after the last beat while the address channel is held: one cycle after it, before the
   // last burst is offered (jobs of one block), or four, with that burst offered and not taken
   localparam int BEFORE_WRITE_DELAY = 1;
@@ -95,6 +98,7 @@ module tb_crc;
   int release_cycle[MAX_JOBS];
   int coincide[MAX_JOBS];
   int beats_after_kill[MAX_JOBS];
+  int queued_at_kill[MAX_JOBS];
   int hold_job;
   int hold_start;
   int hold_quiet;
@@ -296,6 +300,7 @@ module tb_crc;
               if (job_kill[j] == KILL_BEFORE_WRITE) begin
                 kill_due[j] = cycle + ((job_c[j] == 1) ? BEFORE_WRITE_DELAY : BEFORE_WRITE_DELAY_LONG);
               end
+              if (job_kill[j] == KILL_QUEUED) kill_due[j] = cycle + QUEUED_DELAY;
               if (job_idle[j] != 0) begin
                 hold_job   = j;
                 hold_start = cycle;
@@ -350,6 +355,11 @@ module tb_crc;
           aw_block = 1'b1;
           aw_block_end = -1;
         end
+        // the job before a queued kill holds its last burst at the address channel
+        if (j + 1 < n_jobs && job_kill[j+1] == KILL_QUEUED && last_word(j, r, w) && present) begin
+          aw_block = 1'b1;
+          aw_block_end = -1;
+        end
         for (int n = 0; n < n_jobs; n++) begin
           if (kill_due[n] >= 0 && cycle >= kill_due[n]) begin
             kill_q.push_back(n);
@@ -359,7 +369,8 @@ module tb_crc;
         // kills from the bus side wait for a cycle free of input kills
         if (!input_kill && kill_q.size() > 0) begin
           send_kill(kill_q[0]);
-          if (job_kill[kill_q[0]] == KILL_BEFORE_WRITE) aw_block_end = cycle + AW_HOLD_AFTER_KILL;
+          if (job_kill[kill_q[0]] == KILL_BEFORE_WRITE || job_kill[kill_q[0]] == KILL_QUEUED)
+            aw_block_end = cycle + AW_HOLD_AFTER_KILL;
           void'(kill_q.pop_front());
         end
       end
@@ -622,6 +633,7 @@ module tb_crc;
       KILL_LAST_BEAT:
       order = (coincide[j] > 0) ? "kill with the last beat" :
           "kill with the last beat on offer, beat taken later";
+      KILL_QUEUED: order = "kill after the last beat, burst queued behind a held one";
       default: order = "kill after the last beat, writes held";
     endcase
     after = ", next job behind";
@@ -647,6 +659,12 @@ module tb_crc;
         $display("job %0d: no write burst offered between the last beat and the kill", j);
       end
     end
+    if (job_kill[j] == KILL_QUEUED && (queued_at_kill[j] == 0 || bytes != 0 || job_bursts[j] != 0))
+    begin
+      $display("ERROR: job %0d queued: %0d bursts queued at the kill, %0d bursts and %0d bytes written",
+               j, queued_at_kill[j], job_bursts[j], bytes);
+      errors++;
+    end
     if ((job_kill[j] == KILL_FIRST || job_kill[j] == KILL_WITH_FIRST) &&
         (beats_after_kill[j] == 0 || bytes != 0)) begin
       $display("ERROR: job %0d killed first: %0d beats after the kill, %0d bytes written", j,
@@ -660,6 +678,18 @@ module tb_crc;
       errors++;
     end
   endtask
+
+  // bursts of the slot waiting in the unit's burst queue as its kill is sampled
+  always @(negedge i_clk) begin
+    if (i_rst_n && kill_valid) begin
+      for (int j = 0; j < n_jobs; j++) begin
+        if (job_kill[j] == KILL_QUEUED && job_slot[j] == int'(kill_slot)) begin
+          for (int n = 0; n < $size(u_dut.desc_valid_r); n++)
+            if (u_dut.desc_valid_r[n] && u_dut.desc_r[n].slot == kill_slot) queued_at_kill[j]++;
+        end
+      end
+    end
+  end
 
   // job results
   always @(posedge i_clk) begin
@@ -717,6 +747,7 @@ module tb_crc;
       last_aw_offer[j] = -1;
       coincide[j] = 0;
       beats_after_kill[j] = 0;
+      queued_at_kill[j] = 0;
       busy_freed[j] = 0;
     end
     aw_block = 1'b0;
