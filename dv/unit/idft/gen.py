@@ -27,6 +27,9 @@ EPOCH_SHORT_JOBS = 7
 CUT_SHORT_JOBS = 120
 CUT_SHORT_SLOTS = 50
 CUT_SHORT_LIVE = ((100, 60), (5, 61))
+# long-job phase: a job whose symbols come in at a random rate for longer than the read delays
+# of the seven buffers, so an early symbol of the job leaves while later ones come in
+LONG_JOB = (50, 16, 52)
 COEF_FRAC = 14
 
 
@@ -142,6 +145,8 @@ def main(out_dir):
     cut_jobs += [(m, 6, 0, SYMBOLS_PER_JOB, slot) for m, slot in CUT_SHORT_LIVE]
     jobs = [(m, phase, kill, SYMBOLS_PER_JOB, None) for m, phase, kill in jobs]
     jobs += [(m, phase, kill, count, None) for m, phase, kill, count in queue_jobs]
+    long_m, long_symbols, long_slot = LONG_JOB
+    jobs += [(long_m, 7, 0, long_symbols, long_slot)]
     jobs += cut_jobs
     jobs += epoch_jobs
     write_twiddles(os.path.join(out_dir, "idft_twiddle.txt"))

@@ -83,6 +83,26 @@ module tb_idft;
 
   int errors = 0;
 
+  // a live symbol entering the arrival queue in the cycle that a live symbol of the same slot
+  // and epoch leaves it, counted in the long-job phase
+  int queue_cross = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.held_push && dut.held_pop && dut.meta_in.slot == dut.meta_head.slot &&
+        dut.push_entry.epoch == dut.head_entry.epoch)
+      queue_cross++;
+  end
+
+  // The long job's symbols take more than a read delay to come in, so the last element of its
+  // first symbol is held at the output until a later symbol of the job enters the queue, and
+  // then taken in that cycle.
+  always @(negedge clk) begin
+    if (rst_n && queue_cross == 0 && td_valid && td.last && out_sym < n_symbols &&
+        sym_phase[out_sym] == 7)
+      td_ready = dut.held_push && dut.meta_in.slot == dut.meta_head.slot &&
+          dut.push_entry.epoch == dut.head_entry.epoch;
+  end
+
   // phases 0, 3, 4 and 6 run with input and output at full rate, phase 5 with the input at full
   // rate and the output held for EPOCH_STALL cycles
   function automatic bit full_rate(int s);
@@ -166,6 +186,7 @@ module tb_idft;
   int kill_hold = 0;
   int epoch_started = 0;
   int cut_started = 0;
+  int long_started = 0;
   int cut_short = 0;
   int last_cut_cycle = -1;
   int stall_active = 0;
@@ -270,11 +291,16 @@ module tb_idft;
             eq_valid <= 1'b0;
           end else if (sym_phase[in_sym] == 5 && epoch_started == 0 && out_sym < in_sym) begin
             eq_valid <= 1'b0;
+          end else if (sym_phase[in_sym] == 7 && long_started == 0 && out_sym < in_sym) begin
+            // the long-job phase also starts on an empty unit, so its jobs are not queued
+            // behind earlier symbols
+            eq_valid <= 1'b0;
           end else if (sym_phase[in_sym] == 6 && cut_started == 0 && out_sym < in_sym) begin
             // the cut-short phase starts on an empty unit, so only the arrival times hold it
             eq_valid <= 1'b0;
           end else if (full_rate_in(in_sym) || ($urandom % 10) < 7) begin
             if (sym_phase[in_sym] == 6) cut_started = 1;
+            if (sym_phase[in_sym] == 7) long_started = 1;
             if (sym_phase[in_sym] == 5 && epoch_started == 0) begin
               epoch_started = 1;
               stall_active  = 1;
@@ -636,6 +662,12 @@ module tb_idft;
     $display("largest gap between outputs inside a job at full rate: %0d cycles (bound %0d)",
              max_job_gap, MAX_JOB_GAP);
     if (max_job_gap > MAX_JOB_GAP) errors++;
+    $display("long-job phase: %0d cycles in which a symbol enters the arrival queue as one of its job leaves",
+             queue_cross);
+    if (queue_cross == 0) begin
+      errors++;
+      $display("ERROR: no symbol entered the arrival queue as one of its job left");
+    end
     report_steps();
     report_cut_short();
     report_queues();
