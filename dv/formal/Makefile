@@ -13,11 +13,13 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken sim \
+  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken \
+  tdec_input tdec_input_broken rrec_order sim \
   sim_bus sim_harq_table sim_ctl_cpl_step lint clean
 
 all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_cpl_step ctl_write_broken ctl_enc ctl_lock \
-  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken
+  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken \
+  tdec_input tdec_input_broken rrec_order
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -51,6 +53,14 @@ ctl_bound: $(LOCK_PKG)
 
 ctl_killed: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_killed mh_ctl_killed.sby prove
+
+# the decoder input's word collection, in every state
+tdec_input:
+	$(SBY) -f --prefix $(BUILD)/mh_tdec_input mh_tdec_input.sby prove cover
+
+# the drain order of mh_rrec, in every state reachable from reset
+rrec_order:
+	$(SBY) -f --prefix $(BUILD)/mh_rrec_order mh_rrec_order.sby
 
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
 # counterexample (sby status FAIL, return code 2); a pass, an error or an undecided run stops make
@@ -127,6 +137,21 @@ ctl_write_broken:
 	grep -q "failed assertion .*mh_ctl_cpl_step_formal.sv:$$(grep -n 'assert (p_write_step)' mh_ctl_cpl_step_formal.sv | cut -d: -f1)\." \
 	  $(BROKEN)/write/mh_ctl_cpl_step_bmc/logfile.txt
 
+# a beat away from a bank end adds three steps, so a partial word is kept
+tdec_input_broken:
+	@mkdir -p $(BROKEN)/tdec_input
+	sed 's/assign n_cur     = bank_end ? 3.(remaining) : 3.(STEPS_PER_BEAT);/assign n_cur = bank_end ? 3'"'"'(remaining) : 3'"'"'(STEPS_PER_BEAT - 1);/' \
+	  $(RTL)/tdec/mh_tdec_input.sv > $(BROKEN)/tdec_input/mh_tdec_input.sv
+	! cmp -s $(RTL)/tdec/mh_tdec_input.sv $(BROKEN)/tdec_input/mh_tdec_input.sv
+	sed -e 's#^\.\./\.\./rtl/tdec/mh_tdec_input\.sv$$#$(BROKEN)/tdec_input/mh_tdec_input.sv#' -e 's#\.\./\.\./#$(ROOT)/#g' \
+	  -e 's#^mh_ram_sp.sv#$(CURDIR)/mh_ram_sp.sv#' -e 's#^mh_tdec_input_formal.sv#$(CURDIR)/mh_tdec_input_formal.sv#' \
+	  mh_tdec_input.sby > $(BROKEN)/tdec_input/mh_tdec_input_broken.sby
+	grep -q 'broken/tdec_input/mh_tdec_input.sv' $(BROKEN)/tdec_input/mh_tdec_input_broken.sby
+	$(SBY) -f --prefix $(BROKEN)/tdec_input/mh_tdec_input $(BROKEN)/tdec_input/mh_tdec_input_broken.sby prove; \
+	  rc=$$?; if [ $$rc -ne 2 ]; then echo "tdec_input_broken: expected a counterexample, sby returned $$rc"; exit 1; fi
+	grep -q "failed assertion .*mh_tdec_input_formal.sv:$$(grep -n 'assert (p_word_filled)' mh_tdec_input_formal.sv | cut -d: -f1)\." \
+	  $(BROKEN)/tdec_input/mh_tdec_input_prove/logfile.txt
+
 # two job slots and four processes for the lock and bound proofs
 $(LOCK_PKG): $(RTL)/common/mh_pkg.sv
 	@mkdir -p $(dir $(LOCK_PKG))
@@ -196,6 +221,13 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/ctl/mh_ctl_pkg.sv \
 	  $(RTL)/common/mh_fifo.sv $(RTL)/ctl/mh_ctl_cpl.sv mh_ctl_cpl_step_formal.sv \
 	  --top-module mh_ctl_cpl_step_formal
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/tdec/mh_tdec_pkg.sv \
+	  $(RTL)/common/mh_ram_check.sv $(RTL)/common/mh_ram_sp.sv $(RTL)/tdec/mh_tdec_input.sv \
+	  mh_tdec_input_formal.sv --top-module mh_tdec_input_formal
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint.vlt $(RTL)/common/mh_pkg.sv $(RTL)/rrec/mh_rrec_pkg.sv \
+	  $(RTL)/common/mh_ram_check.sv $(RTL)/common/mh_ram_sp.sv $(RTL)/rrec/mh_seg.sv \
+	  $(RTL)/rrec/mh_rrec_slot_ram.sv $(RTL)/rrec/mh_rrec_acc.sv $(RTL)/rrec/mh_rrec_drain.sv \
+	  $(RTL)/rrec/mh_rrec.sv mh_rrec_order_formal.sv --top-module mh_rrec_order_formal
 
 clean:
 	rm -rf $(BUILD)
