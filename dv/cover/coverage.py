@@ -55,12 +55,15 @@ def load_exclusions(path):
     for row in csv.reader(rows, skipinitialspace=True):
         if len(row) < 4 or row[0] == "file":
             continue
-        source, pattern, count = row[0], row[1], int(row[2])
+        # a count such as -1+3 starts one line above the matched line
+        source, pattern = row[0], row[1]
+        start, _, count = row[2].rpartition("+")
+        first, count = int(start or 0), int(count)
         found = [number for number, text in enumerate((ROOT / source).read_text().splitlines(), 1)
                  if text.strip().startswith(pattern)]
         if not found:
             raise SystemExit(f"exclusion not found: {source}: {pattern}")
-        excluded.update((source, number + offset) for number in found for offset in range(count))
+        excluded.update((source, number + first + offset) for number in found for offset in range(count))
     return excluded
 
 
