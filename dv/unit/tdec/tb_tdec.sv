@@ -498,6 +498,10 @@ module tb_tdec
         ($urandom_range(99) < (slow_block >= 0 ? SLOW_READY_PERCENT : READY_PERCENT));
   end
 
+  // concurrent form of the decoder input property of the formal proof (tdec_input)
+  a_input_word_filled :
+  assert property (@(posedge i_clk) u_dut.u_input.bank_end || u_dut.u_input.total >= 4'(STEPS_PER_BEAT));
+
   // reach of the kill_last and slow_out cases
   always @(posedge i_clk) begin
     if (i_rst_n && kill_valid && dec_valid && dec_ready && dec_beat.last &&
