@@ -421,7 +421,8 @@ module tb_harq;
 
   assign fetch_busy = u_dut.u_comb.i_fetch_busy;
 
-  always @(posedge i_clk) begin
+  // registers of the unit, read at the falling edge where they are stable
+  always @(negedge i_clk) begin
     if (i_rst_n && dec_valid && late_slot >= 0 && dec_hdr.slot == SLOT_W'(late_slot))
       late_dec_beats++;
     if (i_rst_n && u_dut.u_comb.bk_r == u_dut.u_comb.BK_WAIT_FETCH && fetch_busy) fetch_waits++;

@@ -502,11 +502,15 @@ module tb_tdec
   a_input_word_filled :
   assert property (@(posedge i_clk) u_dut.u_input.bank_end || u_dut.u_input.total >= 4'(STEPS_PER_BEAT));
 
-  // reach of the kill_last and slow_out cases
+  // reach of the kill_last and slow_out cases; the decoder's registers are read at the falling
+  // edge, where they are stable
   always @(posedge i_clk) begin
     if (i_rst_n && kill_valid && dec_valid && dec_ready && dec_beat.last &&
         kill_slot == dec_hdr.slot)
       kill_last_hits++;
+  end
+
+  always @(negedge i_clk) begin
     if (i_rst_n && u_dut.state_r == u_dut.S_END && u_dut.out_active_r) end_held_cycles++;
   end
 
