@@ -5,87 +5,87 @@ module mh_rrec_order_formal
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                             i_be_job_valid,
-    input be_job_t                          i_be_job,
-    input logic                             i_llr_valid,
-    input llr_grp_t                         i_llr,
-    input logic     [N_COLS-1:0][COL_W-1:0] i_colperm,
+    input logic                                i_be_job_valid,
+    input be_job_t                             i_be_job,
+    input logic                                i_llr_valid,
+    input llr_grp_t                            i_llr,
+    input logic     [N_COLS-1:0][   COL_W-1:0] i_colperm,
     input logic     [  N_RV-1:0][RV_COL_W-1:0] i_rv_col,
-    input logic                             i_stg_ready,
-    input logic                             i_stg_rerun,
-    input logic                             i_seg_valid,
-    input logic     [       TB_W-1:0]       i_seg_tb_size,
-    input mod_e                             i_seg_modulation,
-    input logic     [       RB_W-1:0]       i_seg_num_rb,
-    input logic                             i_parity_inject,
-    input logic                             i_kill_valid,
-    input logic     [     SLOT_W-1:0]       i_kill_slot
+    input logic                                i_stg_ready,
+    input logic                                i_stg_rerun,
+    input logic                                i_seg_valid,
+    input logic     [  TB_W-1:0]               i_seg_tb_size,
+    input mod_e                                i_seg_modulation,
+    input logic     [  RB_W-1:0]               i_seg_num_rb,
+    input logic                                i_parity_inject,
+    input logic                                i_kill_valid,
+    input logic     [SLOT_W-1:0]               i_kill_slot
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
   // only the drain order is under proof
-  logic                         o_be_job_ready;
-  logic                         o_llr_ready;
-  logic                         o_stg_valid;
-  cb_hdr_t                      o_stg_hdr;
-  stage_beat_t                  o_stg;
-  logic                         o_init_done;
-  logic                         o_seg_ready;
-  logic                         o_seg_rsp_valid;
-  logic                         o_seg_legal;
-  seg_t                         o_seg;
-  logic                         o_parity_injected;
-  logic                         o_parity_err_valid;
-  logic        [    SLOT_W-1:0] o_parity_err_slot;
-  logic        [N_JOB_SLOTS-1:0] o_busy;
+  logic                           o_be_job_ready;
+  logic                           o_llr_ready;
+  logic                           o_stg_valid;
+  cb_hdr_t                        o_stg_hdr;
+  stage_beat_t                    o_stg;
+  logic                           o_init_done;
+  logic                           o_seg_ready;
+  logic                           o_seg_rsp_valid;
+  logic                           o_seg_legal;
+  seg_t                           o_seg;
+  logic                           o_parity_injected;
+  logic                           o_parity_err_valid;
+  logic        [      SLOT_W-1:0] o_parity_err_slot;
+  logic        [ N_JOB_SLOTS-1:0] o_busy;
   logic        [STAGE_SLOT_W-1:0] o_stage_used;
-  logic                         o_conflict;
+  logic                           o_conflict;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mh_rrec dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_be_job_valid   (i_be_job_valid),
-      .o_be_job_ready   (o_be_job_ready),
-      .i_be_job         (i_be_job),
-      .i_llr_valid      (i_llr_valid),
-      .o_llr_ready      (o_llr_ready),
-      .i_llr            (i_llr),
-      .i_colperm        (i_colperm),
-      .i_rv_col         (i_rv_col),
-      .o_stg_valid      (o_stg_valid),
-      .i_stg_ready      (i_stg_ready),
-      .o_stg_hdr        (o_stg_hdr),
-      .o_stg            (o_stg),
-      .i_stg_rerun      (i_stg_rerun),
-      .o_init_done      (o_init_done),
-      .i_seg_valid      (i_seg_valid),
-      .o_seg_ready      (o_seg_ready),
-      .i_seg_tb_size    (i_seg_tb_size),
-      .i_seg_modulation (i_seg_modulation),
-      .i_seg_num_rb     (i_seg_num_rb),
-      .o_seg_rsp_valid  (o_seg_rsp_valid),
-      .o_seg_legal      (o_seg_legal),
-      .o_seg            (o_seg),
-      .i_parity_inject  (i_parity_inject),
-      .o_parity_injected(o_parity_injected),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_be_job_valid    (i_be_job_valid),
+      .o_be_job_ready    (o_be_job_ready),
+      .i_be_job          (i_be_job),
+      .i_llr_valid       (i_llr_valid),
+      .o_llr_ready       (o_llr_ready),
+      .i_llr             (i_llr),
+      .i_colperm         (i_colperm),
+      .i_rv_col          (i_rv_col),
+      .o_stg_valid       (o_stg_valid),
+      .i_stg_ready       (i_stg_ready),
+      .o_stg_hdr         (o_stg_hdr),
+      .o_stg             (o_stg),
+      .i_stg_rerun       (i_stg_rerun),
+      .o_init_done       (o_init_done),
+      .i_seg_valid       (i_seg_valid),
+      .o_seg_ready       (o_seg_ready),
+      .i_seg_tb_size     (i_seg_tb_size),
+      .i_seg_modulation  (i_seg_modulation),
+      .i_seg_num_rb      (i_seg_num_rb),
+      .o_seg_rsp_valid   (o_seg_rsp_valid),
+      .o_seg_legal       (o_seg_legal),
+      .o_seg             (o_seg),
+      .i_parity_inject   (i_parity_inject),
+      .o_parity_injected (o_parity_injected),
       .o_parity_err_valid(o_parity_err_valid),
-      .o_parity_err_slot(o_parity_err_slot),
-      .i_kill_valid     (i_kill_valid),
-      .i_kill_slot      (i_kill_slot),
-      .o_busy           (o_busy),
-      .o_stage_used     (o_stage_used),
-      .o_conflict       (o_conflict)
+      .o_parity_err_slot (o_parity_err_slot),
+      .i_kill_valid      (i_kill_valid),
+      .i_kill_slot       (i_kill_slot),
+      .o_busy            (o_busy),
+      .o_stage_used      (o_stage_used),
+      .o_conflict        (o_conflict)
   );
 
-  // The drain order holds at most one block, so the removal of a killed head block from behind
-  // a second one is never taken. The inputs are free apart from reset.
   // state codes of the staging slots, in the order of their enumeration
   localparam logic [2:0] STATE_SETTLE = 3'd2;
   localparam logic [2:0] STATE_FULL = 3'd3;
   localparam logic [2:0] STATE_DRAIN = 3'd4;
   localparam logic [2:0] STATE_CLEAR = 3'd5;
 
+  // The drain order holds at most one block, so the removal of a killed head block from behind
+  // a second one is never taken. The inputs are free apart from reset.
   logic [1:0] full_count;
   logic [1:0] drain_count;
   logic p_order_single;

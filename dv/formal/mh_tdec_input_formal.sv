@@ -6,34 +6,34 @@ module mh_tdec_input_formal
     parameter  int IN_DEPTH  = 96,
     localparam int IN_ADDR_W = $clog2(IN_DEPTH)
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_dec_valid,
-    input cb_hdr_t               i_dec_hdr,
-    input dec_beat_t             i_dec,
-    input logic                  i_dec_restart,
-    input logic                  i_inject,
-    input logic                  i_kill_valid,
-    input logic     [SLOT_W-1:0] i_kill_slot,
-    input logic                  i_release,
-    input logic                  i_rd_en,
-    input logic     [LANE_W-1:0] i_rd_mask,
-    input logic  [IN_ADDR_W-1:0] i_rd_addr
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_dec_valid,
+    input cb_hdr_t                   i_dec_hdr,
+    input dec_beat_t                 i_dec,
+    input logic                      i_dec_restart,
+    input logic                      i_inject,
+    input logic                      i_kill_valid,
+    input logic      [   SLOT_W-1:0] i_kill_slot,
+    input logic                      i_release,
+    input logic                      i_rd_en,
+    input logic      [   LANE_W-1:0] i_rd_mask,
+    input logic      [IN_ADDR_W-1:0] i_rd_addr
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
   // only the load side is under proof
-  logic                                         o_dec_ready;
-  logic                                         o_injected;
-  logic      [            1:0]                  o_full;
-  cb_hdr_t   [            1:0]                  o_hdr;
-  logic      [            1:0]                  o_nonzero;
-  logic      [            1:0]                  o_killed;
-  llr_t      [            1:0][STEPS_PER_BEAT-1:0][2:0] o_tail;
-  logic                                         o_dec_buf;
-  logic      [    N_LANES-1:0][          IN_W:0] o_word;
-  logic      [N_JOB_SLOTS-1:0]                  o_busy;
-  logic      [            1:0]                  o_used;
+  logic                                               o_dec_ready;
+  logic                                               o_injected;
+  logic    [            1:0]                          o_full;
+  cb_hdr_t [            1:0]                          o_hdr;
+  logic    [            1:0]                          o_nonzero;
+  logic    [            1:0]                          o_killed;
+  llr_t    [            1:0][STEPS_PER_BEAT-1:0][2:0] o_tail;
+  logic                                               o_dec_buf;
+  logic    [    N_LANES-1:0][            IN_W:0]      o_word;
+  logic    [N_JOB_SLOTS-1:0]                          o_busy;
+  logic    [            1:0]                          o_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mh_tdec_input #(

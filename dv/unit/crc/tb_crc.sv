@@ -661,8 +661,9 @@ module tb_crc;
     end
     if (job_kill[j] == KILL_QUEUED && (queued_at_kill[j] == 0 || bytes != 0 || job_bursts[j] != 0))
     begin
-      $display("ERROR: job %0d queued: %0d bursts queued at the kill, %0d bursts and %0d bytes written",
-               j, queued_at_kill[j], job_bursts[j], bytes);
+      $display(
+          "ERROR: job %0d queued: %0d bursts queued at the kill, %0d bursts and %0d bytes written",
+          j, queued_at_kill[j], job_bursts[j], bytes);
       errors++;
     end
     if ((job_kill[j] == KILL_FIRST || job_kill[j] == KILL_WITH_FIRST) &&
@@ -685,7 +686,7 @@ module tb_crc;
       for (int j = 0; j < n_jobs; j++) begin
         if (job_kill[j] == KILL_QUEUED && job_slot[j] == int'(kill_slot)) begin
           for (int n = 0; n < $size(u_dut.desc_valid_r); n++)
-            if (u_dut.desc_valid_r[n] && u_dut.desc_r[n].slot == kill_slot) queued_at_kill[j]++;
+          if (u_dut.desc_valid_r[n] && u_dut.desc_r[n].slot == kill_slot) queued_at_kill[j]++;
         end
       end
     end

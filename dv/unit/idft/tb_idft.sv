@@ -662,8 +662,9 @@ module tb_idft;
     $display("largest gap between outputs inside a job at full rate: %0d cycles (bound %0d)",
              max_job_gap, MAX_JOB_GAP);
     if (max_job_gap > MAX_JOB_GAP) errors++;
-    $display("long-job phase: %0d cycles in which a symbol enters the arrival queue as one of its job leaves",
-             queue_cross);
+    $display(
+        "long-job phase: %0d cycles in which a symbol enters the arrival queue as one of its job leaves",
+        queue_cross);
     if (queue_cross == 0) begin
       errors++;
       $display("ERROR: no symbol entered the arrival queue as one of its job left");
