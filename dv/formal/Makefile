@@ -13,10 +13,12 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken clean
+  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken \
+  tdec_input tdec_input_broken rrec_order clean
 
 all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_cpl_step ctl_write_broken ctl_enc ctl_lock \
-  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken
+  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken \
+  tdec_input tdec_input_broken rrec_order
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -51,12 +53,20 @@ ctl_bound: $(LOCK_PKG)
 ctl_killed: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby killed
 
+# the decoder input's word collection, in every state
+tdec_input:
+	$(SBY) -f --prefix $(BUILD)/mh_tdec_input mh_tdec_input.sby prove cover
+
+# the drain order of mh_rrec, in every state reachable from reset
+rrec_order:
+	$(SBY) -f --prefix $(BUILD)/mh_rrec_order mh_rrec_order.sby
+
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a
 # counterexample (sby status FAIL, return code 2) on the named property; a pass, an error, an
 # undecided run or a failure of any other assertion stops make
 BROKEN := $(abspath $(BUILD))/broken
 BROKEN_TARGETS := ctl_lock_broken ctl_bound_broken ctl_release_broken ctl_killed_broken \
-  ctl_write_broken
+  ctl_write_broken tdec_input_broken
 
 # a killed job leaves the finish stage without waiting for its release
 ctl_lock_broken: BUG_FILE := ctl/mh_ctl_finish.sv
@@ -103,6 +113,12 @@ $(BROKEN_TARGETS): %: $(LOCK_PKG)
 	  [ "$$(echo $$line | wc -w)" -eq 1 ] || { echo "$@: no single assertion of $(word 2,$(BUG_FAILS))"; exit 1; }; \
 	  grep -q "failed assertion .*$(word 1,$(BUG_FAILS)):$$line\." $(BROKEN)/$*/run_$(word 2,$(BUG_PROOF))/logfile.txt \
 	  || { echo "$@: the counterexample is not on $(word 2,$(BUG_FAILS))"; exit 1; }
+
+# a beat away from a bank end adds three steps, so a partial word is kept
+tdec_input_broken: BUG_FILE := tdec/mh_tdec_input.sv
+tdec_input_broken: BUG_EDIT := s/assign n_cur     = bank_end ? 3.(remaining) : 3.(STEPS_PER_BEAT);/assign n_cur = bank_end ? 3'"'"'(remaining) : 3'"'"'(STEPS_PER_BEAT - 1);/
+tdec_input_broken: BUG_PROOF := mh_tdec_input.sby prove
+tdec_input_broken: BUG_FAILS := mh_tdec_input_formal.sv p_word_filled
 
 # two job slots and four processes for the lock and bound proofs
 $(LOCK_PKG): $(RTL)/common/mh_pkg.sv
