@@ -255,11 +255,12 @@ and not every unit has a routed layout.
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
   builder serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
-- Five lines and seven branches in mh_crc, mh_harq_comb, mh_tdec,
-  mh_tdec_input and mh_idft are not reached by any test; each is listed with
-  the stimulus that would reach it in `dv/cover/README.rst`, and some may be
-  unreachable, which is not shown. One coverage exclusion in mh_rrec (a drain
-  order that needs two queued blocks) rests on reasoning only.
+- Two coverage exclusions rest on proofs of unreachability (a partial word
+  of `mh_tdec_input` away from a bank end, `make -C dv/formal tdec_input`, and
+  two queued blocks in the drain of `mh_rrec`, `make -C dv/formal
+  rrec_order`); the `mh_harq_comb` case of a killed slot's block at its input
+  drives the unit from its testbench, and whether `mh_rrec` can produce it at
+  the top level is not shown (`dv/cover/README.rst`).
 - No mutant row survives, but seven equivalences rest on Yosys
   `equiv_induct` and seven on SymbiYosys k-induction miters
   (`scripts/mutants.py sby`) rather than eqy or mcy, because eqy treats every
