@@ -25,6 +25,7 @@ module tb_crc_engine;
   logic                     zero;
   int                       errors;
   int                       n_bursts;
+  int                       settle_max;
   int                       cycle;
 
   mh_crc_matrix u_matrix (
@@ -89,6 +90,7 @@ module tb_crc_engine;
     logic [CRC_W-1:0] expected;
     logic [CRC_STEP-1:0] word;
     bit use_b;
+    int settle;
     @(posedge i_clk);
     for (int w = 0; w <= gaps.size(); w++) begin
       if (w > 0) repeat (gaps[w-1]) @(posedge i_clk);
@@ -97,7 +99,14 @@ module tb_crc_engine;
       init_a <= CRC_W'($urandom);
       init_b <= CRC_W'($urandom);
     end
-    repeat (POLY_LATENCY_MAX) @(posedge i_clk);
+    // the state after each edge is sampled at the falling edge that follows it
+    settle = 0;
+    for (int n = 1; n <= POLY_LATENCY_MAX; n++) begin
+      @(negedge i_clk);
+      if (!mats_valid) settle = n;
+      @(posedge i_clk);
+    end
+    if (settle > settle_max) settle_max = settle;
     use_b = 1'($urandom);
     select <= use_b;
     final_poly = use_b ? poly_b : poly_a;
@@ -246,13 +255,16 @@ module tb_crc_engine;
     $fclose(fd);
 
     // write bursts
-    n_bursts = 0;
+    n_bursts   = 0;
+    settle_max = 0;
     burst_case('{});
     for (int gap = 1; gap <= 24; gap++) burst_case('{gap});
     for (int gap = 1; gap <= 8; gap++) burst_case('{gap, gap, gap});
     for (int n = 0; n < 20; n++)
     burst_case('{$urandom_range(1, 20), $urandom_range(1, 20), $urandom_range(1, 20)});
-    $display("checked %0d write bursts", n_bursts);
+    $display(
+        "checked %0d write bursts, matrices valid at most %0d cycles after the last write (bound %0d)",
+        n_bursts, settle_max, POLY_LATENCY_MAX);
     $display("checked %0d cases (%0d all-zero blocks, %0d with leading fillers), %0d errors",
              n_checked, n_zero_blocks, n_lead, errors);
     if (n_zero_blocks == 0 || n_lead == 0) begin
