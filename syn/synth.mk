@@ -1,4 +1,9 @@
 MH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+ifeq ($(FLOW_HOME),)
+$(error FLOW_HOME must name the flow folder of the OpenROAD flow scripts)
+endif
+
 UNIT ?= mh_bdm
 export TMPDIR := /tmp
 
