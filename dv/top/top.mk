@@ -47,14 +47,12 @@ $(TOP_REDUCED_BIN): $(TOP_SOURCES) $(TOP_DPI) sw/mh_bdm_regs.h $(wildcard rtl/*.
 	  -CFLAGS -I$(abspath sw) --top-module tb_mh_bdm -Mdir $(TOP_REDUCED_OBJ) \
 	  > $(TOP_BUILD)/build_reduced.log 2>&1 || (tail -30 $(TOP_BUILD)/build_reduced.log; exit 1)
 
-top_build: $(TOP_BIN) $(TOP_REDUCED_BIN)
+# both simulators
+top_build top-build: $(TOP_BIN) $(TOP_REDUCED_BIN)
 
 top_build_default: $(TOP_BIN)
 
 top_build_reduced: $(TOP_REDUCED_BIN)
-
-# no recipe here, so that the including Makefile can give one
-top-build: $(TOP_BIN) $(TOP_REDUCED_BIN)
 
 # one test: the model writes the case, the testbench runs it; a case with a ref folder first
 # runs that case without its fault, and the faulted run compares the other jobs against it
