@@ -22,6 +22,7 @@ all: lint test elab
 # one unit test: dv/unit/$(T)/tb_$(T).sv, optional gen.py before and check.py after, and the
 # plusargs of an optional dv/unit/$(T)/plusargs file
 unit:
+	@test -f dv/unit/$(T)/tb_$(T).sv || (echo "no unit test dv/unit/$(T)/tb_$(T).sv"; exit 1)
 	@mkdir -p $(BUILD)/unit/$(T)
 	@if [ -f dv/unit/$(T)/gen.py ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
 	$(VERILATOR) $(VFLAGS) $(UNIT_CFLAGS) -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) --top-module tb_$(T) \
