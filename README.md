@@ -123,7 +123,9 @@ The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy,
 Python 3 with NumPy and SciPy, rumur for the protocol models, Icarus Verilog
 for the reset check of a netlist, and the OpenROAD flow scripts with ASAP7 for
 synthesis and layout. `.ci/run` installs SciPy, rumur and ccache when they
-are missing. It starts `make coverage`, which runs every check of `make test`
+are missing. Outside CI they are installed by `python3 -m pip install numpy scipy`
+and `apt-get install rumur ccache`. The synthesis, layout and gate-level
+targets need `FLOW_HOME` set to the flow folder of the OpenROAD flow scripts. It starts `make coverage`, which runs every check of `make test`
 on instrumented builds and then checks the coverage targets, beside lint,
 elaboration, the protocol models, the check of the RAM synthesis views and the
 formal proofs, and starts `make mutants` when the static checks end. A failed
@@ -134,7 +136,8 @@ each step and each test prints its wall and processor seconds.
 | command | what it does |
 |---|---|
 | `make test` | every unit test, the model's self-test and every top-level case; prints `N passed, N failed` |
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make` | `make lint`, `make test` and `make elab` in turn |
+| `make lint` | Verilator `-Wall` and slang on both builds, and on `mh_tdec` at 2, 4 and 8 engines |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs and the broken copies that must fail (`dv/formal/README.rst`) |
 | `make model` | the two Murphi models of the HARQ protocol, and three broken copies that must fail |
@@ -144,16 +147,26 @@ each step and each test prints its wall and processor seconds.
 | `make seeds` | further random-traffic seeds outside CI (`SEEDS`, `ENC_SEEDS`), side by side with `make -j` |
 | `make unit T=<name>` | one unit test from `dv/unit/<name>` |
 | `make top T=<name>` | one top-level case from `dv/top/tests.txt` |
-| `make bler-model` | the floating-point decoder's BLER near its 10 % point |
+| `make bler-model` | the floating-point decoder's BLER at 0.40, 0.42 and 0.44 dB, 1,000 blocks each (about 10 minutes, outside CI) |
 | `make bler-rtl` | the RTL decoder at sixteen engines over 300 fixed-seed blocks at 0.43 dB, compared block by block with the fixed-point model; fails above 45 block errors (outside CI) |
 | `make fullload` | four carriers at 64QAM, full band, eight subframes of air time, with early stop on and off; fails when a job completes later than 2 ms after its subframe's end or a queue grows (outside CI) |
-| `make synth UNIT=<module>` | synthesis and slow-corner timing before placement (`syn/README.rst`) |
+| `make synth UNIT=<module>` | synthesis and slow-corner timing before placement (`syn/README.rst`); without `UNIT` it synthesizes `mh_bdm` flat, which does not finish |
 | `make synth-whole` | the glue of `mh_bdm` with the units as black boxes, linked with the unit netlists in OpenSTA |
 | `make pnr UNIT=<module>` | the stock flow from the RTL to the routed design, then the layout summary of both corners |
 | `make gls UNIT=<module>` | the unit's test on its synthesized netlist, and the reset check of the netlist from unknown state in Icarus |
 | `make gls-reset UNIT=<module>` | the reset check of the netlist from unknown state alone |
 | `make gls-top UNIT=<module> T=<test>` | one top-level case with the unit's netlist in place of its RTL, checked against the model as the RTL run is |
 | `bash syn/ram/check/run.sh` | the RAM synthesis views against a reference memory |
+| `make top-build` | both top-level simulators, which `make top` otherwise builds on first use |
+| `make top_selftest` | the testbench against its stand-in block, clean runs and eleven planted faults (part of `make test`) |
+| `make coverage-report` | the report of the last `make coverage` again, with the uncovered lines |
+| `make -C dv/formal <target>` | one proof of `dv/formal/README.rst` |
+| `make clean` | removes `build/` |
+
+On the shared eight-core machine a unit test took 6 s to 2 minutes (`make
+unit T=tdec` the longest), the top-level simulators about 7 minutes to build
+(`make top-build`), a directed case 10 s to 3 minutes (`make top T=<case>`),
+and `make synth UNIT=mh_bus` 2 minutes.
 
 A top-level case is written by the reference model (`dv/model/mkcase.py`) and
 run by the testbench against a behavioral memory with 120 cycles of latency.
@@ -173,7 +186,7 @@ taken while other builds shared the cores, so their run times say little.
 | figure | target | value | measured by |
 |---|---|---|---|
 | FFT against the rounded ideal | | max error 1 LSB, SNR at least 52.8 dB for QAM at -26 dBFS | `make unit T=fft` |
-| Ingress derotation | | SNR 67.0 dB | `make unit T=ingress` |
+| Ingress derotation | | SNR 67.1 dB | `make unit T=ingress` |
 | Reference generation, every legal M | | max error 8.7e-4 | `make unit T=chest_zc` |
 | MMSE equalizer against NumPy | | max error 0.97 LSB | `make unit T=eq` |
 | Inverse DFT, all 34 legal M | | max error 2.02 LSB, SNR 71.2 dB, mean signed error within the rounding bias of every M | `make unit T=idft` |
@@ -185,7 +198,7 @@ taken while other builds shared the cores, so their run times say little.
 | Decoder cycles per block, 16 engines, six iterations, no early stop, back to back | at most 6,134 at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (five other legal tables) | `make unit T=tdec` |
 | Decoder cycles per block, 4 engines, K = 6,144, six iterations, back to back | none (the 400 Mb/s rating is for 16 engines) | 19,431, equal to the fixed-point model at 4 engines in all 50 compared blocks | `make unit T=tdec4` |
 | RTL decoder BLER at 0.43 dB over 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37 blocks), equal to the fixed-point model in every block; float model 9.7 % (29 blocks) | `make bler-rtl` |
-| Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | | 10 % BLER at about 0.43 dB Eb/N0 (1,000 blocks per point) | `make bler-model` |
+| Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | | 14.0 %, 8.7 % and 7.1 % at 0.40, 0.42 and 0.44 dB Eb/N0 (1,000 blocks per point, seed 1), so 10 % at about 0.42 dB; the 0.43 dB point of `make bler-rtl` comes from the fit in `dv/perf/README.rst` (seeds 201 to 203) | `make bler-model` |
 | Encoder cycles per block, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 | 3,085 | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst completion 193,249 cycles (0.484 ms) with early stop, 332,767 cycles (0.833 ms) without; job slots 12 at every loaded boundary, staging, decoder input and completion queues 0 | `make fullload` |
 | Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 in the directed cases (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 16 to 1,118 (`random_14`, outside `make test`); a RETX job aborted after its first block was combined 698 (`abort_retx_combined`) | `make top T=<case>`, figure printed by the testbench |
