@@ -67,6 +67,8 @@ module mh_ctl_bound_formal
     input logic                i_err_valid,
     input logic [  SLOT_W-1:0] i_err_slot,
     input kill_reason_e        i_err_reason,
+    input logic                i_out_err_valid,
+    input logic [  SLOT_W-1:0] i_out_err_slot,
     input logic                i_res_valid,
     input job_result_t         i_res,
     input logic                i_enc_job_ready,

@@ -143,6 +143,8 @@
       .i_err_valid(i_err_valid),
       .i_err_slot(i_err_slot),
       .i_err_reason(i_err_reason),
+      .i_out_err_valid(i_out_err_valid),
+      .i_out_err_slot(i_out_err_slot),
       .i_res_valid(i_res_valid),
       .i_res(i_res),
       .o_enc_job_valid(o_enc_job_valid),

@@ -52,6 +52,8 @@ module mh_ctl_lock_formal
     input logic                i_err_valid,
     input logic [  SLOT_W-1:0] i_err_slot,
     input kill_reason_e        i_err_reason,
+    input logic                i_out_err_valid,
+    input logic [  SLOT_W-1:0] i_out_err_slot,
     input logic                i_res_valid,
     input job_result_t         i_res,
     input logic                i_enc_job_ready,
@@ -337,7 +339,6 @@ module mh_ctl_lock_formal
     if (started_r && i_rst_n) begin
       cover (rel_here && rel_result && dut.u_finish.res_r.tb_crc_ok && !dut.u_finish.res_r.all_zero);
       cover (rel_here && rel_result && !dut.u_finish.res_r.tb_crc_ok);
-      cover (rel_here && rel_result && dut.u_finish.res_r.output_error);
       cover (rel_here && rel_result && dut.u_finish.fetch_err_r);
       cover (rel_here && rel_result && dut.u_finish.write_err_r);
       cover (rel_here && rel_killed && (rel_reason == KILL_LATE) && !rel_dispatched);

@@ -395,7 +395,6 @@ package mh_pkg;
     logic [31:0] cb_crc_ok;
     logic [7:0] max_iterations;
     logic all_zero;
-    logic output_error;
   } job_result_t;
 
   // harq acquire request and answer

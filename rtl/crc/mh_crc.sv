@@ -28,6 +28,8 @@ module mh_crc
     input  logic        [   REQ_ID_W-1:0] i_b_id,
     output logic                          o_res_valid,
     output job_result_t                   o_res,
+    output logic                          o_err_valid,
+    output logic        [     SLOT_W-1:0] o_err_slot,
     input  logic                          i_kill_valid,
     input  logic        [     SLOT_W-1:0] i_kill_slot,
     input  logic        [N_JOB_SLOTS-1:0] i_killed,
@@ -82,9 +84,15 @@ module mh_crc
     logic last;
   } wbeat_t;
 
-  // a slot is killed from its kill until mh_ctl admits a new job into it
+  // output write errors
+  logic [N_JOB_SLOTS-1:0] failed_r;
+  logic                   fail_now;
+  logic [     SLOT_W-1:0] fail_slot;
+
+  // A slot is killed from its kill until mh_ctl admits a new job into it. A slot whose write was
+  // answered with an error is treated as killed from the next cycle until its kill arrives.
   function automatic logic slot_killed(input logic [SLOT_W-1:0] slot);
-    return i_killed[slot] || (i_kill_valid && (slot == i_kill_slot));
+    return i_killed[slot] || (i_kill_valid && (slot == i_kill_slot)) || failed_r[slot];
   endfunction
 
   // input stage
@@ -491,7 +499,9 @@ module mh_crc
   logic   [   DESC_PTR_W:0] wq_count;
   logic                     desc_drop;
 
-  assign desc_drop = desc_head.killed || slot_killed(desc_head.slot);
+  // no burst is issued for a slot from the cycle of its error response on
+  assign desc_drop = desc_head.killed || slot_killed(desc_head.slot) ||
+      (fail_now && (desc_head.slot == fail_slot));
   assign wq_in = '{len: desc_head.len, drop: desc_drop};
 
   assign track_room = !track_valid_r[track_tail_r];
@@ -589,17 +599,35 @@ module mh_crc
   assign o_w_last = wout.last;
 
   // write responses in issue order, the job result follows its last response
-  logic   output_error_r;
   track_t track_head;
 
   assign track_head = track_r[track_head_r];
+
+  // the first error response of a live job raises its kill request
+  assign fail_slot = track_head.slot;
+  assign fail_now = i_b_valid && (i_b_resp != RESP_OKAY) && !track_head.killed &&
+      !slot_killed(fail_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      failed_r <= '0;
+      o_err_valid <= 1'b0;
+      o_err_slot <= '0;
+    end else begin
+      for (int s = 0; s < N_JOB_SLOTS; s++) begin
+        if (i_killed[s] || (i_kill_valid && (i_kill_slot == SLOT_W'(s)))) failed_r[s] <= 1'b0;
+      end
+      if (fail_now) failed_r[fail_slot] <= 1'b1;
+      o_err_valid <= fail_now;
+      if (fail_now) o_err_slot <= fail_slot;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       track_valid_r <= '0;
       track_head_r <= '0;
       track_tail_r <= '0;
-      output_error_r <= 1'b0;
       o_res_valid <= 1'b0;
     end else begin
       o_res_valid <= 1'b0;
@@ -620,10 +648,7 @@ module mh_crc
         track_valid_r[track_head_r] <= 1'b0;
         track_head_r <= track_head_r + 1'b1;
         if (track_head.job_last) begin
-          output_error_r <= 1'b0;
-          o_res_valid <= !track_head.killed && !slot_killed(track_head.slot);
-        end else begin
-          output_error_r <= output_error_r || (i_b_resp != RESP_OKAY);
+          o_res_valid <= !track_head.killed && !slot_killed(track_head.slot) && !fail_now;
         end
       end
       if (i_kill_valid) begin
@@ -641,15 +666,14 @@ module mh_crc
           tb_crc_ok: track_head.tb_crc_ok,
           cb_crc_ok: track_head.cb_crc_ok,
           max_iterations: track_head.max_iterations,
-          all_zero: track_head.all_zero,
-          output_error: output_error_r || (i_b_resp != RESP_OKAY)
+          all_zero: track_head.all_zero
       };
     end
   end
 
   // slots held
   always_comb begin
-    o_busy = '0;
+    o_busy = failed_r;
     if (job_active_r) o_busy[job_slot_r] = 1'b1;
     if (a_valid_r) o_busy[a_slot_r] = 1'b1;
     for (int n = 0; n < DESC_DEPTH; n++) if (desc_valid_r[n]) o_busy[desc_r[n].slot] = 1'b1;
@@ -721,6 +745,47 @@ module mh_crc
   for (genvar s = 0; s < N_JOB_SLOTS; s++) begin : g_killed_busy
     a_killed_stays_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_busy[s]) |-> !sva_killed_r[s]);
+  end
+
+  // output write errors, per slot until a new job is admitted into it
+  logic [N_JOB_SLOTS-1:0] sva_failed_r;
+  logic [N_JOB_SLOTS-1:0] sva_requested_r;
+  logic                   sva_error_resp;
+
+  assign sva_error_resp = i_b_valid && (i_b_resp != RESP_OKAY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_failed_r <= '0;
+      sva_requested_r <= '0;
+    end else begin
+      for (int s = 0; s < N_JOB_SLOTS; s++) begin
+        if (sva_killed_r[s] && !i_killed[s]) begin
+          sva_failed_r[s] <= 1'b0;
+          sva_requested_r[s] <= 1'b0;
+        end
+      end
+      if (sva_error_resp) sva_failed_r[track_head.slot] <= 1'b1;
+      if (o_err_valid) sva_requested_r[o_err_slot] <= 1'b1;
+    end
+  end
+
+  a_err_request_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid |-> sva_failed_r[o_err_slot] && !sva_requested_r[o_err_slot]
+      && !sva_killed_r[o_err_slot]);
+  a_err_no_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_load && !desc_drop |-> !sva_failed_r[desc_head.slot]
+      && !(sva_error_resp && (track_head.slot == desc_head.slot)));
+  a_err_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_res_valid |-> !sva_failed_r[o_res.slot]);
+
+  for (genvar s = 0; s < N_JOB_SLOTS; s++) begin : g_err_busy
+    a_err_busy_until_kill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_requested_r[s] && !i_killed[s] |-> o_busy[s]);
   end
 `endif
 

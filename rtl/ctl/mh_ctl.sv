@@ -116,6 +116,8 @@ module mh_ctl
     input logic                      i_err_valid,
     input logic         [SLOT_W-1:0] i_err_slot,
     input kill_reason_e              i_err_reason,
+    input logic                      i_out_err_valid,
+    input logic         [SLOT_W-1:0] i_out_err_slot,
     input logic                      i_res_valid,
     input job_result_t               i_res,
 
@@ -158,6 +160,8 @@ module mh_ctl
   logic                                       err_valid_r;
   logic         [    SLOT_W-1:0]              err_slot_r;
   kill_reason_e                               err_reason_r;
+  logic                                       out_err_valid_r;
+  logic         [    SLOT_W-1:0]              out_err_slot_r;
   logic                                       parity_valid_r;
   logic         [    SLOT_W-1:0]              parity_slot_r;
   logic         [N_CARRIERS-1:0][   SF_W-1:0] newest_r;
@@ -310,6 +314,8 @@ module mh_ctl
       err_valid_r <= 1'b0;
       err_slot_r <= '0;
       err_reason_r <= KILL_LATE;
+      out_err_valid_r <= 1'b0;
+      out_err_slot_r <= '0;
       parity_valid_r <= 1'b0;
       parity_slot_r <= '0;
       newest_r <= '0;
@@ -328,6 +334,8 @@ module mh_ctl
       err_valid_r <= i_err_valid;
       err_slot_r <= i_err_slot;
       err_reason_r <= i_err_reason;
+      out_err_valid_r <= i_out_err_valid;
+      out_err_slot_r <= i_out_err_slot;
       parity_valid_r <= i_parity_err_valid;
       parity_slot_r <= i_parity_err_slot;
       newest_r <= i_newest_sf;
@@ -444,6 +452,7 @@ module mh_ctl
       else if (match_sf_ev || match_bad_ev) kill_set_reason[s] = KILL_FRONT_END;
       else if (parity_valid_r && (parity_slot_r == SLOT_W'(s))) kill_set_reason[s] = KILL_PARITY;
       else if (err_valid_r && (err_slot_r == SLOT_W'(s))) kill_set_reason[s] = err_reason_r;
+      else if (out_err_valid_r && (out_err_slot_r == SLOT_W'(s))) kill_set_reason[s] = KILL_OUTPUT;
       else if (late_valid_r && (late_slot_r == SLOT_W'(s))) kill_set_reason[s] = KILL_LATE;
       else if (sweep_hit && (sweep_slot_r == SLOT_W'(s))) kill_set_reason[s] = KILL_LATE;
       else kill_set[s] = 1'b0;
@@ -920,6 +929,18 @@ module mh_ctl
       (o_fe_job_valid || o_be_job_valid) |-> occ_r[dsp_slot_r] && !killed_r[dsp_slot_r]);
   a_result_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> occ_r[i_res.slot]);
+  a_output_error_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_out_err_valid |-> occ_r[i_out_err_slot] && !enc_r[i_out_err_slot]);
+  a_output_error_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_err_valid_r |=> pend_r[$past(
+      out_err_slot_r
+  )] || killed_r[$past(
+      out_err_slot_r
+  )] || res_r[$past(
+      out_err_slot_r
+  )]);
   a_oldest_slot_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (dsp_state_r == D_EVENT) && slot_pick_valid |-> $onehot(

@@ -143,7 +143,6 @@ module mh_ctl_finish
     res_wdata.cb_crc_ok = i_res.cb_crc_ok;
     res_wdata.max_iterations = i_res.max_iterations;
     res_wdata.all_zero = i_res.all_zero;
-    res_wdata.output_error = i_res.output_error;
     est_wdata.noise_var = i_est.noise_var;
     est_wdata.timing_offset = i_est.timing_offset;
   end
@@ -180,7 +179,7 @@ module mh_ctl_finish
   always_comb begin
     o_rel.slot = slot_r;
     o_rel.harq_proc = rec_r.job.harq_proc;
-    o_rel.invalidate = killed_r || (has_res_r && res_r.output_error);
+    o_rel.invalidate = killed_r;
   end
 
   always_comb begin
@@ -205,8 +204,7 @@ module mh_ctl_finish
       o_cpl.cb_crc_ok = res_r.cb_crc_ok;
       o_cpl.max_iterations = res_r.max_iterations;
       o_cpl.flags.all_zero = res_r.all_zero;
-      if (res_r.output_error) o_cpl.status = ST_OUTPUT_ERROR;
-      else if (!res_r.tb_crc_ok || res_r.all_zero) o_cpl.status = ST_CRC_FAIL;
+      if (!res_r.tb_crc_ok || res_r.all_zero) o_cpl.status = ST_CRC_FAIL;
       else o_cpl.status = ST_OK;
     end
     if (rec_r.encode) begin

@@ -47,7 +47,6 @@ package mh_ctl_pkg;
     logic [31:0] cb_crc_ok;
     logic [7:0] max_iterations;
     logic all_zero;
-    logic output_error;
   } res_rec_t;
 
   typedef struct packed {

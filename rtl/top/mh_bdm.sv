@@ -208,6 +208,8 @@ module mh_bdm
   logic injected_ext;
   logic res_valid;
   job_result_t res;
+  logic out_err_valid;
+  logic [SLOT_W-1:0] out_err_slot;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
   logic [N_JOB_SLOTS-1:0] killed;
@@ -458,6 +460,8 @@ module mh_bdm
       .i_err_valid(err_valid),
       .i_err_slot(err_slot),
       .i_err_reason(err_reason),
+      .i_out_err_valid(out_err_valid),
+      .i_out_err_slot(out_err_slot),
       .i_res_valid(res_valid),
       .i_res(res),
       .o_enc_job_valid(enc_job_valid),
@@ -738,6 +742,8 @@ module mh_bdm
       .i_b_id(b_id),
       .o_res_valid(res_valid),
       .o_res(res),
+      .o_err_valid(out_err_valid),
+      .o_err_slot(out_err_slot),
       .i_kill_valid(kill_valid),
       .i_kill_slot(kill_slot),
       .i_killed(killed),

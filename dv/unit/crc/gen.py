@@ -167,6 +167,9 @@ def main():
         make_job(rng, 21, 4584, 0x0100260000, kill="with_first", idle_after=True),
         make_job(rng, 22, 15000, 0x0100270000, kill="with_first"),
         make_job(rng, 23, 608, 0x0100280000),
+        # two code blocks of K = 6,144 with an error on the first burst, then a job behind it
+        make_job(rng, 24, 12216, 0x0100290000, error_burst=0),
+        make_job(rng, 25, 608, 0x01002A0000),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:
@@ -179,6 +182,7 @@ def main():
         assert len(j["bytes"]) % 32 == 1
     assert jobs[18]["c"] == 3 and jobs[18]["all_zero"] == 1
     assert jobs[19]["c"] == 1 and jobs[19]["all_zero"] == 1 and jobs[20]["all_zero"] == 0
+    assert jobs[41]["c"] == 2 and jobs[41]["sizes"] == [6144] * 2
     with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:
         f.write("%d\n" % len(jobs))
         for j in jobs:

@@ -37,6 +37,10 @@ module tb_crc;
   localparam int READY_PERCENT = 70;
   localparam int VALID_PERCENT = 85;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  // cycles from a kill request of mh_crc to the kill, the shortest path through mh_ctl and a
+  // longer wait behind other kills
+  localparam int ERR_KILL_DELAY = 2;
+  localparam int ERR_KILL_DELAY_LONG = 37;
 
   logic i_clk;
   logic i_rst_n;
@@ -63,6 +67,8 @@ module tb_crc;
   logic [1:0] b_resp;
   logic res_valid;
   job_result_t res;
+  logic err_valid;
+  logic [SLOT_W-1:0] err_slot;
   logic [N_JOB_SLOTS-1:0] busy;
   logic [N_JOB_SLOTS-1:0] killed;
 
@@ -165,6 +171,8 @@ module tb_crc;
       .i_b_id      ('0),
       .o_res_valid (res_valid),
       .o_res       (res),
+      .o_err_valid (err_valid),
+      .o_err_slot  (err_slot),
       .i_kill_valid(kill_valid),
       .i_kill_slot (kill_slot),
       .i_killed    (killed),
@@ -208,7 +216,7 @@ module tb_crc;
           job_kill[j],
           job_idle[j]
       ));
-      if (job_kill[j] == 0) n_results++;
+      if (job_kill[j] == 0 && job_error_burst[j] < 0) n_results++;
       for (int r = 0; r < job_c[j]; r++) begin
         void'($fscanf(fd, "%d %d %d %d", cb_k[j][r], cb_ok[j][r], cb_zero[j][r], cb_iter[j][r]));
         for (int w = 0; w < (cb_k[j][r] + 15) / 16; w++) begin
@@ -436,6 +444,11 @@ module tb_crc;
         $display("ERROR: job %0d killed before its first beat offers a write burst", j);
         errors++;
       end
+      if (j >= 0 && err_resp_cycle[j] >= 0 && cycle > err_resp_cycle[j]) begin
+        $display("ERROR: job %0d offers a write burst at %h %0d cycles after its error response",
+                 j, aw_addr, cycle - err_resp_cycle[j]);
+        errors++;
+      end
     end
     aw_offered = i_rst_n && aw_valid && !aw_ready;
     if (i_rst_n && aw_valid && aw_ready) begin
@@ -506,6 +519,7 @@ module tb_crc;
     end else if (b_time_q.size() > 0 && b_time_q[0] <= cycle && $urandom_range(99) < 80) begin
       b_valid <= 1'b1;
       b_resp  <= b_resp_q[0];
+      b_job_now <= b_job_q[0];
       if (b_job_q[0] >= 0) begin
         job_outstanding[b_job_q[0]]--;
         last_b_cycle[b_job_q[0]] = cycle;
@@ -548,6 +562,40 @@ module tb_crc;
     end
   end
 
+  // kill requests: one for each job with an error response, in the cycle after that response,
+  // answered by a kill as mh_ctl would
+  always @(posedge i_clk) begin
+    int j;
+    if (i_rst_n && b_valid && b_resp != 2'b00 && b_job_now >= 0) begin
+      if (err_resp_cycle[b_job_now] < 0) begin
+        err_resp_cycle[b_job_now] = cycle;
+        bursts_at_error[b_job_now] = job_bursts[b_job_now];
+      end
+    end
+    if (i_rst_n && err_valid) begin
+      j = -1;
+      for (int n = 0; n < n_jobs; n++) if (job_slot[n] == int'(err_slot)) j = n;
+      if (j < 0 || job_error_burst[j] < 0 || err_resp_cycle[j] < 0) begin
+        $display("ERROR: kill request for slot %0d, which had no error response", err_slot);
+        errors++;
+      end else begin
+        err_requests[j]++;
+        if (err_requests[j] > 1) begin
+          $display("ERROR: job %0d kill request %0d", j, err_requests[j]);
+          errors++;
+        end else begin
+          err_request_cycle[j] = cycle;
+          if (cycle != err_resp_cycle[j] + 1) begin
+            $display("ERROR: job %0d kill request %0d cycles after its error response", j,
+                     cycle - err_resp_cycle[j]);
+            errors++;
+          end
+          kill_due[j] = cycle + ((j % 2 == 0) ? ERR_KILL_DELAY : ERR_KILL_DELAY_LONG);
+        end
+      end
+    end
+  end
+
   // killed state of mh_ctl: set from the cycle after the kill, never cleared because no slot is
   // admitted again here
   always @(posedge i_clk) begin
@@ -558,6 +606,11 @@ module tb_crc;
   // the last cycle in which each killed slot read busy, and no busy bit set again once it has
   // read free after the kill
   int busy_freed[MAX_JOBS];
+  int err_resp_cycle[MAX_JOBS];
+  int err_request_cycle[MAX_JOBS];
+  int err_requests[MAX_JOBS];
+  int bursts_at_error[MAX_JOBS];
+  int b_job_now;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -593,7 +646,8 @@ module tb_crc;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       for (int j = 0; j < n_jobs; j++) begin
-        if (job_kill[j] != 0 && busy[job_slot[j]]) last_busy_cycle[j] = cycle;
+        if ((job_kill[j] != 0 || job_error_burst[j] >= 0) && busy[job_slot[j]])
+          last_busy_cycle[j] = cycle;
       end
     end
   end
@@ -661,6 +715,31 @@ module tb_crc;
     end
   endtask
 
+  // a job with an error response: one kill request, no result and no burst offered after the
+  // error (checked as offered), and its slot free once the writes issued before it have answered
+  task automatic check_error(input int j);
+    int bytes;
+    bytes = 0;
+    for (int n = 0; n < job_n_bytes[j]; n++) if (mem.exists(job_addr[j] + n)) bytes++;
+    $display("job %0d slot %0d C %0d: error on burst %0d answered at %0d, request %0d, kill %0d",
+             j, job_slot[j], job_c[j], job_error_burst[j], err_resp_cycle[j],
+             err_request_cycle[j], kill_cycle[j]);
+    $display(
+        "job %0d: %0d bursts written by the error, %0d in all, %0d of %0d bytes, slot free %0d cycles after the error",
+        j, bursts_at_error[j], job_bursts[j], bytes, job_n_bytes[j],
+        last_busy_cycle[j] + 1 - err_resp_cycle[j]);
+    if (err_requests[j] != 1 || kill_cycle[j] < 0 || kill_clear[j] == 0 || job_done[j] != 0) begin
+      $display("ERROR: job %0d %0d kill requests, kill %0d, busy cleared %0d, result %0d", j,
+               err_requests[j], kill_cycle[j], kill_clear[j], job_done[j]);
+      errors++;
+    end
+    if (job_error_burst[j] + 1 < (job_n_bytes[j] + 511) / 512 && bytes == job_n_bytes[j]) begin
+      $display("ERROR: job %0d wrote every byte after an error on burst %0d", j,
+               job_error_burst[j]);
+      errors++;
+    end
+  endtask
+
   // job results
   always @(posedge i_clk) begin
     int j;
@@ -668,7 +747,7 @@ module tb_crc;
       j = -1;
       for (int n = 0; n < n_jobs; n++) if (job_slot[n] == int'(res.slot)) j = n;
       results_seen++;
-      if (j < 0 || job_done[j] != 0 || job_kill[j] != 0) begin
+      if (j < 0 || job_done[j] != 0 || job_kill[j] != 0 || job_error_burst[j] >= 0) begin
         $display("ERROR: unexpected result for slot %0d", res.slot);
         errors++;
       end else begin
@@ -680,10 +759,9 @@ module tb_crc;
           errors++;
         end
         if (res.tb_crc_ok != job_tb_ok[j][0] || res.cb_crc_ok != 32'(job_cb_ok[j]) ||
-            res.max_iterations != 8'(job_max_iter[j]) || res.all_zero != job_all_zero[j][0] ||
-            res.output_error != (job_error_burst[j] >= 0)) begin
-          $display("ERROR: job %0d result tb %0d cb %h iter %0d zero %0d err %0d", j, res.tb_crc_ok,
-                   res.cb_crc_ok, res.max_iterations, res.all_zero, res.output_error);
+            res.max_iterations != 8'(job_max_iter[j]) || res.all_zero != job_all_zero[j][0]) begin
+          $display("ERROR: job %0d result tb %0d cb %h iter %0d zero %0d", j, res.tb_crc_ok,
+                   res.cb_crc_ok, res.max_iterations, res.all_zero);
           errors++;
         end
         $display("job %0d slot %0d: C %0d F %0d bytes %0d tb_crc_ok %0d cb_crc_ok %h bursts %0d",
@@ -718,7 +796,12 @@ module tb_crc;
       coincide[j] = 0;
       beats_after_kill[j] = 0;
       busy_freed[j] = 0;
+      err_resp_cycle[j] = -1;
+      err_request_cycle[j] = -1;
+      err_requests[j] = 0;
+      bursts_at_error[j] = 0;
     end
+    b_job_now = -1;
     aw_block = 1'b0;
     aw_block_end = -1;
     aw_offered = 1'b0;
@@ -729,13 +812,17 @@ module tb_crc;
     i_rst_n <= 1'b1;
     // every expected result, and every job fed
     wait (expected_seen == n_results && feed_job == n_jobs);
+    // and the kill of every job with an error response
+    for (int j = 0; j < n_jobs; j++) begin
+      while (job_error_burst[j] >= 0 && kill_clear[j] == 0) @(posedge i_clk);
+    end
     repeat (50) @(posedge i_clk);
     // every output byte, and nothing else
     written = 0;
     for (int j = 0; j < n_jobs; j++) begin
       // a killed job may leave a prefix of its bytes
       for (int n = 0; n < job_n_bytes[j]; n++) begin
-        if (job_kill[j] != 0 && !mem.exists(job_addr[j] + n)) continue;
+        if ((job_kill[j] != 0 || job_error_burst[j] >= 0) && !mem.exists(job_addr[j] + n)) continue;
         if (!mem.exists(job_addr[j] + n) || mem[job_addr[j]+n] != job_bytes[j][n]) begin
           if (errors < 20) $display("ERROR: job %0d byte %0d wrong", j, n);
           errors++;
@@ -752,6 +839,7 @@ module tb_crc;
       errors++;
     end
     for (int j = 0; j < n_jobs; j++) if (job_kill[j] >= KILL_FIRST) check_release(j);
+    for (int j = 0; j < n_jobs; j++) if (job_error_burst[j] >= 0) check_error(j);
     for (int j = 0; j < n_jobs; j++) begin
       if (job_kill[j] != 0 && job_kill[j] < KILL_FIRST && (kill_cycle[j] < 0 || kill_clear[j] == 0)) begin
         $display("ERROR: job %0d kill issued %0d, busy cleared %0d", j, kill_cycle[j] >= 0,

@@ -114,6 +114,12 @@ module tb_ctl;
   logic err_valid;
   logic [5:0] err_slot;
   kill_reason_e err_reason;
+  logic out_err_valid;
+  logic [5:0] out_err_slot;
+  logic crc_err_valid;
+  logic [5:0] crc_err_slot;
+  logic test_err_valid;
+  logic [5:0] test_err_slot;
   logic res_valid;
   job_result_t res;
   logic kill_valid;
@@ -221,6 +227,8 @@ module tb_ctl;
       .i_err_valid(err_valid),
       .i_err_slot(err_slot),
       .i_err_reason(err_reason),
+      .i_out_err_valid(out_err_valid),
+      .i_out_err_slot(out_err_slot),
       .i_res_valid(res_valid),
       .i_res(res),
       .o_enc_job_valid(enc_job_valid),
@@ -592,7 +600,19 @@ module tb_ctl;
   int slot_proc[64];
   logic crc_fail_proc[2048];
   logic all_zero_proc[2048];
-  logic output_error_proc[2048];
+  // output error of a process's job: none, a kill request from mh_crc alone, the request with
+  // the result one cycle later, or the request with the result in the same cycle
+  localparam int OUT_ERR_NONE = 0;
+  localparam int OUT_ERR_KILL = 1;
+  localparam int OUT_ERR_RESULT_NEXT = 2;
+  localparam int OUT_ERR_RESULT_SAME = 3;
+  int output_error_proc[2048];
+  logic slot_out_err[64];
+  int res_next_slot;
+
+  // kill requests of mh_crc come from the back-end stand-in or straight from a test
+  assign out_err_valid = crc_err_valid || test_err_valid;
+  assign out_err_slot  = test_err_valid ? test_err_slot : crc_err_slot;
   logic fetch_error_proc[2048];
   logic write_error_proc[2048];
   logic uncombined_proc[2048];
@@ -608,11 +628,14 @@ module tb_ctl;
       res_valid <= 1'b0;
       est_valid <= 1'b0;
       flags_valid <= 1'b0;
+      crc_err_valid <= 1'b0;
       busy <= '0;
       combined <= '0;
+      res_next_slot = -1;
       for (int s = 0; s < 64; s++) begin
         slot_left[s] = 0;
         slot_running[s] = 1'b0;
+        slot_out_err[s] = 1'b0;
         kill_drain[s] = 0;
         busy_start[s] = 0;
       end
@@ -620,6 +643,7 @@ module tb_ctl;
       res_valid   <= 1'b0;
       est_valid   <= 1'b0;
       flags_valid <= 1'b0;
+      crc_err_valid <= 1'b0;
       if (fe_job_valid && fe_job_ready) begin
         fe_order.push_back(int'(fe_job.slot));
         slot_running[fe_job.slot] = 1'b1;
@@ -666,8 +690,9 @@ module tb_ctl;
       end
       if (kill_valid) begin
         kills_seen++;
-        if (slot_running[kill_slot]) begin
+        if (slot_running[kill_slot] || slot_out_err[kill_slot]) begin
           slot_running[kill_slot] = 1'b0;
+          slot_out_err[kill_slot] = 1'b0;
           kill_drain[kill_slot]   = 3;
         end
       end
@@ -682,28 +707,44 @@ module tb_ctl;
         if (slot_running[s] && slot_left[s] > 0) slot_left[s]--;
       end
       for (int s = 0; s < 64; s++) begin
-        if (slot_running[s] && slot_left[s] == 0) begin
+        logic due;
+        // a result owed one cycle after its kill request goes first
+        due = (s == res_next_slot) || (res_next_slot < 0 && slot_running[s] && slot_left[s] == 0);
+        if (!due) continue;
+        if (s != res_next_slot && output_error_proc[slot_proc[s]] != OUT_ERR_NONE) begin
+          // a write error: mh_crc raises a kill request and holds the slot until the kill
           slot_running[s] = 1'b0;
-          res.slot <= 6'(s);
-          res.tb_crc_ok <= !crc_fail_proc[slot_proc[s]];
-          res.cb_crc_ok <= crc_fail_proc[slot_proc[s]] ? 32'h0 : 32'h1;
-          res.max_iterations <= 8'd3;
-          res.all_zero <= all_zero_proc[slot_proc[s]];
-          res.output_error <= output_error_proc[slot_proc[s]];
-          flags.slot <= 6'(s);
-          flags.fetch_error <= fetch_error_proc[slot_proc[s]];
-          flags.write_error <= write_error_proc[slot_proc[s]];
-          flags_valid <= fetch_error_proc[slot_proc[s]] || write_error_proc[slot_proc[s]];
-          // a retransmission combines unless its process is marked otherwise
-          combined[s] <= slot_retx[s] && !uncombined_proc[slot_proc[s]];
-          res_valid <= 1'b1;
-          est.slot <= 6'(s);
-          est.noise_var <= 16'(100 + s);
-          est.timing_offset <= 16'(s);
-          est_valid <= 1'b1;
-          busy[s] <= 1'b0;
-          break;
+          crc_err_valid <= 1'b1;
+          crc_err_slot <= 6'(s);
+          if (output_error_proc[slot_proc[s]] == OUT_ERR_KILL) begin
+            slot_out_err[s] = 1'b1;
+            break;
+          end
+          if (output_error_proc[slot_proc[s]] == OUT_ERR_RESULT_NEXT) begin
+            res_next_slot = s;
+            break;
+          end
         end
+        if (s == res_next_slot) res_next_slot = -1;
+        slot_running[s] = 1'b0;
+        res.slot <= 6'(s);
+        res.tb_crc_ok <= !crc_fail_proc[slot_proc[s]];
+        res.cb_crc_ok <= crc_fail_proc[slot_proc[s]] ? 32'h0 : 32'h1;
+        res.max_iterations <= 8'd3;
+        res.all_zero <= all_zero_proc[slot_proc[s]];
+        flags.slot <= 6'(s);
+        flags.fetch_error <= fetch_error_proc[slot_proc[s]];
+        flags.write_error <= write_error_proc[slot_proc[s]];
+        flags_valid <= fetch_error_proc[slot_proc[s]] || write_error_proc[slot_proc[s]];
+        // a retransmission combines unless its process is marked otherwise
+        combined[s] <= slot_retx[s] && !uncombined_proc[slot_proc[s]];
+        res_valid <= 1'b1;
+        est.slot <= 6'(s);
+        est.noise_var <= 16'(100 + s);
+        est.timing_offset <= 16'(s);
+        est_valid <= 1'b1;
+        busy[s] <= 1'b0;
+        break;
       end
     end
   end
@@ -1163,7 +1204,7 @@ module tb_ctl;
     for (int p = 0; p < 2048; p++) begin
       crc_fail_proc[p] = 1'b0;
       all_zero_proc[p] = 1'b0;
-      output_error_proc[p] = 1'b0;
+      output_error_proc[p] = OUT_ERR_NONE;
       fetch_error_proc[p] = 1'b0;
       write_error_proc[p] = 1'b0;
       uncombined_proc[p] = 1'b0;
@@ -1256,6 +1297,8 @@ module tb_ctl;
     err_valid = 1'b0;
     err_slot = '0;
     err_reason = KILL_TIMEOUT;
+    test_err_valid = 1'b0;
+    test_err_slot = '0;
 
     test_ring_order();
     test_illegal();
@@ -1267,6 +1310,7 @@ module tb_ctl;
     test_old_subframe();
     test_abort();
     test_kill_sources();
+    test_output_error_kills();
     test_desc_error();
     test_rate_limit();
     test_bad_before_admission();
@@ -1602,6 +1646,79 @@ module tb_ctl;
     run_cycles = 100;
   endtask
 
+  function automatic int slot_of_proc(input int proc);
+    for (int s = 0; s < 64; s++) if (dut.occ_r[s] && slot_proc[s] == proc) return s;
+    return -1;
+  endfunction
+
+  // kill requests of mh_crc alone, in the cycle of another source's request for the same job or
+  // for another job, and one cycle before or in the cycle of the job's result
+  task automatic test_output_error_kills();
+    int slot[6];
+    $display("[%0d] output error kills", cycle);
+    reset_dut(4, 4);
+    run_cycles = 2000;
+    post(good(1900, 0, 60, far_deadline()), ST_OUTPUT_ERROR);
+    post(good(1901, 0, 60, far_deadline()), ST_DECODER_TIMEOUT);
+    post(good(1902, 0, 60, far_deadline()), ST_OUTPUT_ERROR);
+    post(good(1903, 0, 60, far_deadline()), ST_OUTPUT_ERROR);
+    post(good(1904, 0, 60, far_deadline()), ST_PARITY_ERROR);
+    post(good(1905, 1, 61, far_deadline()), ST_ABORTED);
+    subframe_ready(0, 60);
+    subframe_ready(1, 61);
+    repeat (300) @(posedge i_clk);
+    for (int j = 0; j < 6; j++) begin
+      slot[j] = slot_of_proc(1900 + j);
+      if (slot[j] < 0) fail($sformatf("process %0d holds no dispatched slot", 1900 + j));
+    end
+    // alone
+    test_err_valid <= 1'b1;
+    test_err_slot  <= 6'(slot[0]);
+    @(posedge i_clk);
+    // with the decoder's watchdog for the same job
+    test_err_slot <= 6'(slot[1]);
+    err_valid <= 1'b1;
+    err_slot <= 6'(slot[1]);
+    err_reason <= KILL_TIMEOUT;
+    @(posedge i_clk);
+    // with a late report for the same job
+    err_valid <= 1'b0;
+    test_err_slot <= 6'(slot[2]);
+    late_valid <= 1'b1;
+    late_slot <= 6'(slot[2]);
+    @(posedge i_clk);
+    // with a staging parity error of another job
+    late_valid <= 1'b0;
+    test_err_slot <= 6'(slot[3]);
+    parity_err_valid <= 1'b1;
+    parity_err_slot <= 6'(slot[4]);
+    @(posedge i_clk);
+    // with the abort of the job's carrier
+    parity_err_valid <= 1'b0;
+    test_err_slot <= 6'(slot[5]);
+    car_abort[1] <= 1'b1;
+    @(posedge i_clk);
+    test_err_valid <= 1'b0;
+    car_abort[1] <= 1'b0;
+    wait_completed(6, 4000);
+    if (kills_seen != 6) fail($sformatf("kill pulses %0d want 6", kills_seen));
+    for (int j = 0; j < 6; j++) begin
+      if (rel_invalidate[1900+j] != 1) fail($sformatf("process %0d not invalidated", 1900 + j));
+    end
+
+    // the request one cycle before the result is registered with it and decides the status;
+    // a request in the cycle of the result comes after it and changes nothing
+    output_error_proc[1910] = OUT_ERR_RESULT_NEXT;
+    output_error_proc[1911] = OUT_ERR_RESULT_SAME;
+    post(good(1910, 2, 62, far_deadline()), ST_OUTPUT_ERROR);
+    post(good(1911, 2, 62, far_deadline()), ST_OK);
+    subframe_ready(2, 62);
+    wait_completed(8, 8000);
+    if (kills_seen != 7) fail($sformatf("kill pulses %0d want 7", kills_seen));
+    if (rel_invalidate[1910] != 1 || rel_invalidate[1911] != 0) fail("output error release");
+    run_cycles = 100;
+  endtask
+
   // a failed read raises the DESC_ERROR cause once, whether admission is busy or idle
   task automatic test_desc_error();
     int entry[2];
@@ -1767,7 +1884,7 @@ module tb_ctl;
     cpl_flags_t f;
     $display("[%0d] results and flags", cycle);
     reset_dut(4, 4);
-    output_error_proc[1101] = 1'b1;
+    output_error_proc[1101] = OUT_ERR_KILL;
     all_zero_proc[1102] = 1'b1;
     fetch_error_proc[1103] = 1'b1;
     write_error_proc[1103] = 1'b1;
