@@ -785,7 +785,7 @@ module mh_crc
   for (genvar s = 0; s < N_JOB_SLOTS; s++) begin : g_err_busy
     a_err_busy_until_kill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        sva_requested_r[s] && !i_killed[s] |-> o_busy[s]);
+        sva_requested_r[s] && !i_killed[s] && !sva_killed_r[s] |-> o_busy[s]);
   end
 `endif
 
