@@ -645,6 +645,16 @@ completion. Up to four completion writes are outstanding, each to its own
 ring entry, so a carrier abort with 64 waiting jobs still completes each
 within 4,000 cycles at 120 cycles of memory latency.
 
+Kill requests come from the deadline sweep, a carrier abort, a bad or stale
+subframe, a late report of mh_chest, a staging parity error of mh_rrec, the
+decoder's report (watchdog or parity) and an output write error of mh_crc. The
+event ports are registered, and a request is taken for an occupied slot that
+has no result, no earlier request and no kill, so the first request decides
+the status. Requests for one slot registered at the same edge take the first
+reason of this list: ABORTED, FRONT_END_ERROR, PARITY_ERROR of the staging
+memory, the decoder's report, OUTPUT_ERROR, LATE. The kill path then sends one
+kill per cycle, lowest slot first.
+
 Besides the kill event, mh_ctl gives every unit the killed state of each slot
 (``o_killed``). A slot is shown killed from the cycle its kill goes out until
 a new job is admitted into it, and mh_ctl admits a new job only after the
@@ -653,6 +663,16 @@ busy, as mh_crc does, therefore sees the killed state held for as long as it
 holds work of the killed job, and can read that state in place of a mark on
 its queued work. mh_crc reads it for the write bursts it has issued and
 withholds the result of a killed slot when the last write response returns.
+
+An output write error of a decode job is the one kill that mh_crc starts
+itself. At the first error response of a live job, mh_crc marks the slot and
+raises a kill request to mh_ctl in the next cycle. From the response on, it
+treats the marked slot as killed: the job's later beats are discarded, no
+further burst is issued, and the result is never reported. The mark holds the
+slot busy until the kill arrives and then gives way to the killed state, so
+the completion follows both the kill and the responses of the writes issued
+before the error. The job's later code blocks stop at the kill instead of being
+decoded and written.
 
 .. list-table::
    :header-rows: 1

@@ -430,8 +430,8 @@ written as 0.
 
    * - field
      - descriptor rejected (ILLEGAL, PROCESS_BUSY, DESC_ERROR)
-     - decode job killed
-     - decode job ended by its result
+     - decode job killed, OUTPUT_ERROR included
+     - decode job ended by its result (OK, CRC_FAIL)
    * - ``STATUS``, ``DESC_INDEX``, ``FINISH_TIME``
      - set
      - set
@@ -555,11 +555,12 @@ is reported first, and a later event does not change it. A passed deadline
 counts once the deadline sweep has registered its kill request (Completion
 bound). Kill requests for one job that are registered at the same clock edge
 rank in this order: ABORTED, FRONT_END_ERROR, PARITY_ERROR of the staging
-memory, the decoder's own report (DECODER_TIMEOUT before PARITY_ERROR), then
-LATE. A kill request registered at the clock edge at which the job's result is
-reported decides the status over that result. A decode job ended by its result
-is OUTPUT_ERROR when one of its output writes was answered with an error, else
-CRC_FAIL when its TB CRC failed or ALL_ZERO is set, else OK. An encode job ended
+memory, the decoder's own report (DECODER_TIMEOUT before PARITY_ERROR),
+OUTPUT_ERROR, then LATE. A kill request registered at the clock edge at which
+the job's result is reported decides the status over that result. A decode job
+whose output write is answered with an error is ended by a kill request with
+status OUTPUT_ERROR (see Decoded output), so a decode job ended by its result
+is CRC_FAIL when its TB CRC failed or ALL_ZERO is set, else OK. An encode job ended
 by the encoder is INPUT_ERROR or OUTPUT_ERROR after its first bus error on a
 read or on a write, INPUT_ERROR when both come in one cycle, and OK otherwise.
 
@@ -734,12 +735,38 @@ counts a slot as killed in a cycle in which its ``i_killed`` bit is set or
 The beats, bursts and results of other jobs do not change, also when their
 beats directly follow the killed job's.
 
+An output write error is the one kill that starts in ``mh_crc``. When a write
+response other than OKAY arrives for a burst of a slot that is not killed,
+``mh_crc`` raises ``o_err_valid`` with the slot in ``o_err_slot`` for one
+cycle, in the cycle after the response. It raises it once for the job, and
+``mh_ctl`` registers it at ``i_out_err_valid`` and ``i_out_err_slot`` like its
+other kill sources, with reason OUTPUT_ERROR. From the cycle of the error
+response until the kill arrives, ``mh_crc`` treats the slot as killed by the
+rules above, and it also holds the slot's busy bit for that time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - ``mh_crc`` after an error response
+   * - a burst of the slot not yet issued in the cycle of the response
+     - never issued, its beats are discarded
+   * - a burst of the slot issued before the response
+     - completed and answered
+   * - a later error response of the same job
+     - no second request
+   * - the job result
+     - never reported, also when the error answers the job's last burst
+   * - the busy bit
+     - set until the kill arrives, and then as for any killed slot
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
 A job ends at the first of these events: its deadline passes, a kill request
 for it is registered in ``mh_ctl`` (two cycles after a carrier abort, a bad or
-stale subframe, a parity error, or an error or late report at the ports), or
+stale subframe, a parity error, or an error, output error or late report at
+the ports), or
 ``mh_crc`` or ``mh_enc`` reports its result. From then on the job passes
 through the stages below, in this order, and each stage ends within the cycles
 given. The table counts only the cycles that ``mh_ctl`` spends itself. The
@@ -1039,10 +1066,12 @@ beat ``j/32``; the last beat has write strobes for the bytes written only. The
 TB CRC, code block CRCs and fillers are not written. The bytes are written
 whatever the CRC outcome. A job killed before its decode writes none, and a
 job killed later may leave written the bytes of the bursts issued before its
-kill. An error
-response to an output write ends the job as OUTPUT_ERROR once every write it
-has issued has been answered, and its process is invalidated as for any killed
-job, so a retransmission to it runs NEW.
+kill. An error response to an output write of a decode job kills the job with
+status OUTPUT_ERROR. No burst of the job is issued from the cycle of that
+response on, so the bytes of its later bursts are not written, and its
+completion is written once every write it issued before the response has been
+answered. Its process is invalidated as for any killed job, so a retransmission
+to it runs NEW.
 
 Encode jobs write the ``G`` rate-matched bits (before scrambling) from
 ``OUT_ADDR`` in the same bit order, reading the TB bytes from ``IN_ADDR`` in
