@@ -740,9 +740,10 @@ response other than OKAY arrives for a burst of a slot that is not killed,
 ``mh_crc`` raises ``o_err_valid`` with the slot in ``o_err_slot`` for one
 cycle, in the cycle after the response. It raises it once for the job, and
 ``mh_ctl`` registers it at ``i_out_err_valid`` and ``i_out_err_slot`` like its
-other kill sources, with reason OUTPUT_ERROR. From the cycle of the error
-response until the kill arrives, ``mh_crc`` treats the slot as killed by the
-rules above, and it also holds the slot's busy bit for that time.
+other kill sources, with reason OUTPUT_ERROR. No burst of the slot is issued
+in the cycle of the error response. From the next cycle until the kill
+arrives, ``mh_crc`` treats the slot as killed by the rules above and holds the
+slot's busy bit.
 
 .. list-table::
    :header-rows: 1
