@@ -69,7 +69,7 @@ KILLS = ["none", "input", "last_aw", "last_w", "input_done", "first", "middle", 
 
 
 def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
-             kill="none", zero_decisions=False, idle_after=False):
+             kill="none", zero_decisions=False, idle_after=False, race=False):
     tb = [rng.getrandbits(1) for _ in range(tb_size)]
     stream = tb + crc_bits(tb, POLY_A, INIT_A)
     sizes, filler = segment(tb_size)
@@ -113,7 +113,7 @@ def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, erro
         "sizes": sizes, "blocks": blocks, "results": results, "tb_ok": tb_ok, "cb_ok": cb_ok,
         "max_iter": max(it for _, _, it in results), "all_zero": int(all_zero_cb is not None),
         "bytes": out_bytes, "error_burst": -1 if error_burst is None else error_burst,
-        "kill": KILLS.index(kill), "idle_after": int(idle_after),
+        "kill": KILLS.index(kill), "idle_after": int(idle_after), "race": int(race),
     }
 
 
@@ -170,6 +170,10 @@ def main():
         # two code blocks of K = 6,144 with an error on the first burst, then a job behind it
         make_job(rng, 24, 12216, 0x0100290000, error_burst=0),
         make_job(rng, 25, 608, 0x01002A0000),
+        # the error answers the first burst in the cycle in which the address channel takes the
+        # second and the third, the job's last, waits to be issued
+        make_job(rng, 26, 10752, 0x01002B0000, error_burst=0, race=True),
+        make_job(rng, 27, 608, 0x01002C0000),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:
@@ -183,13 +187,14 @@ def main():
     assert jobs[18]["c"] == 3 and jobs[18]["all_zero"] == 1
     assert jobs[19]["c"] == 1 and jobs[19]["all_zero"] == 1 and jobs[20]["all_zero"] == 0
     assert jobs[41]["c"] == 2 and jobs[41]["sizes"] == [6144] * 2
+    assert len(jobs[43]["bytes"]) == 2 * 512 + 320
     with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:
         f.write("%d\n" % len(jobs))
         for j in jobs:
-            f.write("%d %d %x %d %d %d %d %x %d %d %d %d %d\n" % (
+            f.write("%d %d %x %d %d %d %d %x %d %d %d %d %d %d\n" % (
                 j["slot"], j["tb_size"], j["out_addr"], j["c"], j["filler"], j["tb_ok"],
                 j["max_iter"], j["cb_ok"], j["all_zero"], j["error_burst"], len(j["bytes"]),
-                j["kill"], j["idle_after"]))
+                j["kill"], j["idle_after"], j["race"]))
             for r, (k, bits, result) in enumerate(zip(j["sizes"], j["blocks"], j["results"])):
                 f.write("%d %d %d %d\n" % (k, result[0], result[1], result[2]))
                 words = []

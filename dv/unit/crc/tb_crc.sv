@@ -41,6 +41,8 @@ module tb_crc;
   // longer wait behind other kills
   localparam int ERR_KILL_DELAY = 2;
   localparam int ERR_KILL_DELAY_LONG = 37;
+  // a race job's held error response is released this many cycles after its last beat
+  localparam int RACE_SETTLE = 40;
 
   logic i_clk;
   logic i_rst_n;
@@ -87,6 +89,9 @@ module tb_crc;
   int job_n_bytes[MAX_JOBS];
   int job_kill[MAX_JOBS];
   int job_idle[MAX_JOBS];
+  int job_race[MAX_JOBS];
+  int race_release;
+  int race_job;
   int n_results;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
@@ -201,7 +206,7 @@ module tb_crc;
     for (int j = 0; j < n_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %h %d %d %d %d %h %d %d %d %d %d",
+          "%d %d %h %d %d %d %d %h %d %d %d %d %d %d",
           job_slot[j],
           job_tb[j],
           job_addr[j],
@@ -214,7 +219,8 @@ module tb_crc;
           job_error_burst[j],
           job_n_bytes[j],
           job_kill[j],
-          job_idle[j]
+          job_idle[j],
+          job_race[j]
       ));
       if (job_kill[j] == 0 && job_error_burst[j] < 0) n_results++;
       for (int r = 0; r < job_c[j]; r++) begin
@@ -412,7 +418,9 @@ module tb_crc;
 
   always @(posedge i_clk) begin
     if (aw_block && aw_block_end >= 0 && cycle >= aw_block_end) aw_block = 1'b0;
-    aw_ready <= !aw_block && ($urandom_range(99) < READY_PERCENT);
+    if (cycle == race_release) aw_block = 1'b0;
+    // a race job's address channel opens with its error response
+    aw_ready <= (cycle == race_release) || (!aw_block && ($urandom_range(99) < READY_PERCENT));
     w_open   <= ($urandom_range(99) < READY_PERCENT);
   end
 
@@ -502,6 +510,12 @@ module tb_crc;
           if (j >= 0 && job_bursts[j] == job_error_burst[j]) b_resp_q.push_back(RESP_SLVERR);
           else b_resp_q.push_back(2'b00);
           if (j >= 0) job_bursts[j]++;
+          // a race job's second burst waits on the address channel
+          if (j >= 0 && job_race[j] != 0 && job_bursts[j] == 1) begin
+            aw_block = 1'b1;
+            aw_block_end = -1;
+            race_job = j;
+          end
           void'(aw_job_q.pop_front());
           void'(aw_beats_q.pop_front());
           void'(aw_addr_q.pop_front());
@@ -512,11 +526,36 @@ module tb_crc;
     end
   end
 
+  // a race job's error response waits until its last burst is queued, then goes out with the
+  // address channel open and its second burst held there
+  function automatic logic race_held();
+    int j;
+    j = b_job_q[0];
+    return j >= 0 && job_race[j] != 0 && b_resp_q[0] != 2'b00 && cycle != race_release;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && race_job >= 0 && race_release < 0 && last_beat_cycle[race_job] >= 0 &&
+        cycle >= last_beat_cycle[race_job] + RACE_SETTLE) begin
+      race_release = cycle + 1;
+    end
+    if (i_rst_n && race_release >= 0 && cycle == race_release + 1) begin
+      if (!(aw_valid && job_of(longint'(aw_addr)) == race_job && b_valid && b_resp != 2'b00)) begin
+        $display("ERROR: race job %0d: no held burst with its error response", race_job);
+        errors++;
+      end else begin
+        $display("job %0d: error response in cycle %0d with its burst at %h taken", race_job,
+                 race_release, aw_addr);
+      end
+    end
+  end
+
   // memory: responses in order after a latency
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid <= 1'b0;
-    end else if (b_time_q.size() > 0 && b_time_q[0] <= cycle && $urandom_range(99) < 80) begin
+    end else if (b_time_q.size() > 0 && b_time_q[0] <= cycle && !race_held() &&
+                 (cycle == race_release || $urandom_range(99) < 80)) begin
       b_valid <= 1'b1;
       b_resp  <= b_resp_q[0];
       b_job_now <= b_job_q[0];
@@ -802,6 +841,8 @@ module tb_crc;
       bursts_at_error[j] = 0;
     end
     b_job_now = -1;
+    race_release = -1;
+    race_job = -1;
     aw_block = 1'b0;
     aw_block_end = -1;
     aw_offered = 1'b0;
