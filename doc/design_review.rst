@@ -291,4 +291,4 @@ yet.
      - A decode job of two or more code blocks of K = 6,144 whose first output write of code block 0 is answered with an error. mh_crc holds the error until the write response of the job's last burst and reports the result only then, so the later code blocks are still decoded and written, and the completion comes roughly one block decode (5,703 cycles at six iterations) after the error. The requirements allow 4,000 cycles after an injected bus error, and the specification (Decoded output) ends the job once every write it has already issued has been answered.
      - serious
      - At the first error response of a decode job, ``mh_crc`` raises a kill request with reason OUTPUT_ERROR, a new registered kill source of ``mh_ctl`` that ranks after the decoder's report and before LATE. From the cycle of the response it issues no burst of the slot, discards the job's later beats, holds the slot busy until the kill and reports no result, so every decode OUTPUT_ERROR ends as a kill once the writes issued before the error are answered. The result no longer carries an output error field. The specification (Kill path, Decoded output) and the architecture (Control) state this.
-     - ``make unit T=crc`` (two code blocks of K = 6,144 with an error on the first burst: one of three bursts written, no burst offered after the response, one request in the next cycle, no result; also C = 3 with an error on the third burst and a one-burst job); ``make unit T=ctl`` (output error kills, alone, with other sources in one cycle and around a result); ``make top T=output_error`` has one code block
+     - ``make unit T=crc`` (two code blocks of K = 6,144 with an error on the first burst: one of three bursts written, no burst offered after the response, one request in the next cycle, no result; also C = 3 with an error on the third burst, a one-burst job, and an error response in the cycle in which the job's last burst could be issued); ``make unit T=ctl`` (output error kills, alone, with other sources in one cycle and around a result); ``make top T=output_error`` has one code block
