@@ -3,7 +3,7 @@ module tb_crc;
   import mh_pkg::*;
   import mh_crc_pkg::*;
 
-  localparam int MAX_JOBS = 48;
+  localparam int MAX_JOBS = 64;
   localparam int MAX_CBS = 4;
   localparam int MAX_WORDS = K_MAX / 16;
   localparam int MAX_BYTES = 4096;
@@ -40,6 +40,12 @@ module tb_crc;
   localparam int READY_PERCENT = 70;
   localparam int VALID_PERCENT = 85;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  // cycles from a kill request of mh_crc to the kill, the shortest path through mh_ctl and a
+  // longer wait behind other kills
+  localparam int ERR_KILL_DELAY = 2;
+  localparam int ERR_KILL_DELAY_LONG = 37;
+  // a race job's held error response is released this many cycles after its last beat
+  localparam int RACE_SETTLE = 40;
 
   logic i_clk;
   logic i_rst_n;
@@ -66,6 +72,8 @@ module tb_crc;
   logic [1:0] b_resp;
   logic res_valid;
   job_result_t res;
+  logic err_valid;
+  logic [SLOT_W-1:0] err_slot;
   logic [N_JOB_SLOTS-1:0] busy;
   logic [N_JOB_SLOTS-1:0] killed;
 
@@ -84,6 +92,9 @@ module tb_crc;
   int job_n_bytes[MAX_JOBS];
   int job_kill[MAX_JOBS];
   int job_idle[MAX_JOBS];
+  int job_race[MAX_JOBS];
+  int race_release;
+  int race_job;
   int n_results;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
@@ -169,6 +180,8 @@ module tb_crc;
       .i_b_id      ('0),
       .o_res_valid (res_valid),
       .o_res       (res),
+      .o_err_valid (err_valid),
+      .o_err_slot  (err_slot),
       .i_kill_valid(kill_valid),
       .i_kill_slot (kill_slot),
       .i_killed    (killed),
@@ -197,7 +210,7 @@ module tb_crc;
     for (int j = 0; j < n_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %h %d %d %d %d %h %d %d %d %d %d",
+          "%d %d %h %d %d %d %d %h %d %d %d %d %d %d",
           job_slot[j],
           job_tb[j],
           job_addr[j],
@@ -210,9 +223,10 @@ module tb_crc;
           job_error_burst[j],
           job_n_bytes[j],
           job_kill[j],
-          job_idle[j]
+          job_idle[j],
+          job_race[j]
       ));
-      if (job_kill[j] == 0) n_results++;
+      if (job_kill[j] == 0 && job_error_burst[j] < 0) n_results++;
       for (int r = 0; r < job_c[j]; r++) begin
         void'($fscanf(fd, "%d %d %d %d", cb_k[j][r], cb_ok[j][r], cb_zero[j][r], cb_iter[j][r]));
         for (int w = 0; w < (cb_k[j][r] + 15) / 16; w++) begin
@@ -415,7 +429,9 @@ module tb_crc;
 
   always @(posedge i_clk) begin
     if (aw_block && aw_block_end >= 0 && cycle >= aw_block_end) aw_block = 1'b0;
-    aw_ready <= !aw_block && ($urandom_range(99) < READY_PERCENT);
+    if (cycle == race_release) aw_block = 1'b0;
+    // a race job's address channel opens with its error response
+    aw_ready <= (cycle == race_release) || (!aw_block && ($urandom_range(99) < READY_PERCENT));
     w_open   <= ($urandom_range(99) < READY_PERCENT);
   end
 
@@ -445,6 +461,11 @@ module tb_crc;
       end
       if (j >= 0 && (job_kill[j] == KILL_FIRST || job_kill[j] == KILL_WITH_FIRST)) begin
         $display("ERROR: job %0d killed before its first beat offers a write burst", j);
+        errors++;
+      end
+      if (j >= 0 && err_resp_cycle[j] >= 0 && cycle > err_resp_cycle[j]) begin
+        $display("ERROR: job %0d offers a write burst at %h %0d cycles after its error response",
+                 j, aw_addr, cycle - err_resp_cycle[j]);
         errors++;
       end
     end
@@ -500,6 +521,12 @@ module tb_crc;
           if (j >= 0 && job_bursts[j] == job_error_burst[j]) b_resp_q.push_back(RESP_SLVERR);
           else b_resp_q.push_back(2'b00);
           if (j >= 0) job_bursts[j]++;
+          // a race job's second burst waits on the address channel
+          if (j >= 0 && job_race[j] != 0 && job_bursts[j] == 1) begin
+            aw_block = 1'b1;
+            aw_block_end = -1;
+            race_job = j;
+          end
           void'(aw_job_q.pop_front());
           void'(aw_beats_q.pop_front());
           void'(aw_addr_q.pop_front());
@@ -510,13 +537,39 @@ module tb_crc;
     end
   end
 
+  // a race job's error response waits until its last burst is queued, then goes out with the
+  // address channel open and its second burst held there
+  function automatic logic race_held();
+    int j;
+    j = b_job_q[0];
+    return j >= 0 && job_race[j] != 0 && b_resp_q[0] != 2'b00 && cycle != race_release;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && race_job >= 0 && race_release < 0 && last_beat_cycle[race_job] >= 0 &&
+        cycle >= last_beat_cycle[race_job] + RACE_SETTLE) begin
+      race_release = cycle + 1;
+    end
+    if (i_rst_n && race_release >= 0 && cycle == race_release + 1) begin
+      if (!(aw_valid && job_of(longint'(aw_addr)) == race_job && b_valid && b_resp != 2'b00)) begin
+        $display("ERROR: race job %0d: no held burst with its error response", race_job);
+        errors++;
+      end else begin
+        $display("job %0d: error response in cycle %0d with its burst at %h taken", race_job,
+                 race_release, aw_addr);
+      end
+    end
+  end
+
   // memory: responses in order after a latency
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid <= 1'b0;
-    end else if (b_time_q.size() > 0 && b_time_q[0] <= cycle && $urandom_range(99) < 80) begin
+    end else if (b_time_q.size() > 0 && b_time_q[0] <= cycle && !race_held() &&
+                 (cycle == race_release || $urandom_range(99) < 80)) begin
       b_valid <= 1'b1;
       b_resp  <= b_resp_q[0];
+      b_job_now <= b_job_q[0];
       if (b_job_q[0] >= 0) begin
         job_outstanding[b_job_q[0]]--;
         last_b_cycle[b_job_q[0]] = cycle;
@@ -559,6 +612,40 @@ module tb_crc;
     end
   end
 
+  // kill requests: one for each job with an error response, in the cycle after that response,
+  // answered by a kill as mh_ctl would
+  always @(posedge i_clk) begin
+    int j;
+    if (i_rst_n && b_valid && b_resp != 2'b00 && b_job_now >= 0) begin
+      if (err_resp_cycle[b_job_now] < 0) begin
+        err_resp_cycle[b_job_now] = cycle;
+        bursts_at_error[b_job_now] = job_bursts[b_job_now];
+      end
+    end
+    if (i_rst_n && err_valid) begin
+      j = -1;
+      for (int n = 0; n < n_jobs; n++) if (job_slot[n] == int'(err_slot)) j = n;
+      if (j < 0 || job_error_burst[j] < 0 || err_resp_cycle[j] < 0) begin
+        $display("ERROR: kill request for slot %0d, which had no error response", err_slot);
+        errors++;
+      end else begin
+        err_requests[j]++;
+        if (err_requests[j] > 1) begin
+          $display("ERROR: job %0d kill request %0d", j, err_requests[j]);
+          errors++;
+        end else begin
+          err_request_cycle[j] = cycle;
+          if (cycle != err_resp_cycle[j] + 1) begin
+            $display("ERROR: job %0d kill request %0d cycles after its error response", j,
+                     cycle - err_resp_cycle[j]);
+            errors++;
+          end
+          kill_due[j] = cycle + ((j % 2 == 0) ? ERR_KILL_DELAY : ERR_KILL_DELAY_LONG);
+        end
+      end
+    end
+  end
+
   // killed state of mh_ctl: set from the cycle after the kill, never cleared because no slot is
   // admitted again here
   always @(posedge i_clk) begin
@@ -569,6 +656,11 @@ module tb_crc;
   // the last cycle in which each killed slot read busy, and no busy bit set again once it has
   // read free after the kill
   int busy_freed[MAX_JOBS];
+  int err_resp_cycle[MAX_JOBS];
+  int err_request_cycle[MAX_JOBS];
+  int err_requests[MAX_JOBS];
+  int bursts_at_error[MAX_JOBS];
+  int b_job_now;
 
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -604,7 +696,8 @@ module tb_crc;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       for (int j = 0; j < n_jobs; j++) begin
-        if (job_kill[j] != 0 && busy[job_slot[j]]) last_busy_cycle[j] = cycle;
+        if ((job_kill[j] != 0 || job_error_burst[j] >= 0) && busy[job_slot[j]])
+          last_busy_cycle[j] = cycle;
       end
     end
   end
@@ -692,6 +785,31 @@ module tb_crc;
     end
   end
 
+  // a job with an error response: one kill request, no result and no burst offered after the
+  // error (checked as offered), and its slot free once the writes issued before it have answered
+  task automatic check_error(input int j);
+    int bytes;
+    bytes = 0;
+    for (int n = 0; n < job_n_bytes[j]; n++) if (mem.exists(job_addr[j] + n)) bytes++;
+    $display("job %0d slot %0d C %0d: error on burst %0d answered at %0d, request %0d, kill %0d",
+             j, job_slot[j], job_c[j], job_error_burst[j], err_resp_cycle[j],
+             err_request_cycle[j], kill_cycle[j]);
+    $display(
+        "job %0d: %0d bursts written by the error, %0d in all, %0d of %0d bytes, slot free %0d cycles after the error",
+        j, bursts_at_error[j], job_bursts[j], bytes, job_n_bytes[j],
+        last_busy_cycle[j] + 1 - err_resp_cycle[j]);
+    if (err_requests[j] != 1 || kill_cycle[j] < 0 || kill_clear[j] == 0 || job_done[j] != 0) begin
+      $display("ERROR: job %0d %0d kill requests, kill %0d, busy cleared %0d, result %0d", j,
+               err_requests[j], kill_cycle[j], kill_clear[j], job_done[j]);
+      errors++;
+    end
+    if (job_error_burst[j] + 1 < (job_n_bytes[j] + 511) / 512 && bytes == job_n_bytes[j]) begin
+      $display("ERROR: job %0d wrote every byte after an error on burst %0d", j,
+               job_error_burst[j]);
+      errors++;
+    end
+  endtask
+
   // job results
   always @(posedge i_clk) begin
     int j;
@@ -699,7 +817,7 @@ module tb_crc;
       j = -1;
       for (int n = 0; n < n_jobs; n++) if (job_slot[n] == int'(res.slot)) j = n;
       results_seen++;
-      if (j < 0 || job_done[j] != 0 || job_kill[j] != 0) begin
+      if (j < 0 || job_done[j] != 0 || job_kill[j] != 0 || job_error_burst[j] >= 0) begin
         $display("ERROR: unexpected result for slot %0d", res.slot);
         errors++;
       end else begin
@@ -711,10 +829,9 @@ module tb_crc;
           errors++;
         end
         if (res.tb_crc_ok != job_tb_ok[j][0] || res.cb_crc_ok != 32'(job_cb_ok[j]) ||
-            res.max_iterations != 8'(job_max_iter[j]) || res.all_zero != job_all_zero[j][0] ||
-            res.output_error != (job_error_burst[j] >= 0)) begin
-          $display("ERROR: job %0d result tb %0d cb %h iter %0d zero %0d err %0d", j, res.tb_crc_ok,
-                   res.cb_crc_ok, res.max_iterations, res.all_zero, res.output_error);
+            res.max_iterations != 8'(job_max_iter[j]) || res.all_zero != job_all_zero[j][0]) begin
+          $display("ERROR: job %0d result tb %0d cb %h iter %0d zero %0d", j, res.tb_crc_ok,
+                   res.cb_crc_ok, res.max_iterations, res.all_zero);
           errors++;
         end
         $display("job %0d slot %0d: C %0d F %0d bytes %0d tb_crc_ok %0d cb_crc_ok %h bursts %0d",
@@ -750,7 +867,14 @@ module tb_crc;
       beats_after_kill[j] = 0;
       queued_at_kill[j] = 0;
       busy_freed[j] = 0;
+      err_resp_cycle[j] = -1;
+      err_request_cycle[j] = -1;
+      err_requests[j] = 0;
+      bursts_at_error[j] = 0;
     end
+    b_job_now = -1;
+    race_release = -1;
+    race_job = -1;
     aw_block = 1'b0;
     aw_block_end = -1;
     aw_offered = 1'b0;
@@ -761,13 +885,17 @@ module tb_crc;
     i_rst_n <= 1'b1;
     // every expected result, and every job fed
     wait (expected_seen == n_results && feed_job == n_jobs);
+    // and the kill of every job with an error response
+    for (int j = 0; j < n_jobs; j++) begin
+      while (job_error_burst[j] >= 0 && kill_clear[j] == 0) @(posedge i_clk);
+    end
     repeat (50) @(posedge i_clk);
     // every output byte, and nothing else
     written = 0;
     for (int j = 0; j < n_jobs; j++) begin
       // a killed job may leave a prefix of its bytes
       for (int n = 0; n < job_n_bytes[j]; n++) begin
-        if (job_kill[j] != 0 && !mem.exists(job_addr[j] + n)) continue;
+        if ((job_kill[j] != 0 || job_error_burst[j] >= 0) && !mem.exists(job_addr[j] + n)) continue;
         if (!mem.exists(job_addr[j] + n) || mem[job_addr[j]+n] != job_bytes[j][n]) begin
           if (errors < 20) $display("ERROR: job %0d byte %0d wrong", j, n);
           errors++;
@@ -784,6 +912,7 @@ module tb_crc;
       errors++;
     end
     for (int j = 0; j < n_jobs; j++) if (job_kill[j] >= KILL_FIRST) check_release(j);
+    for (int j = 0; j < n_jobs; j++) if (job_error_burst[j] >= 0) check_error(j);
     for (int j = 0; j < n_jobs; j++) begin
       if (job_kill[j] != 0 && job_kill[j] < KILL_FIRST && (kill_cycle[j] < 0 || kill_clear[j] == 0)) begin
         $display("ERROR: job %0d kill issued %0d, busy cleared %0d", j, kill_cycle[j] >= 0,
