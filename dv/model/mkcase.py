@@ -1984,6 +1984,137 @@ def case_output_error(seed, fault=True):
     return b
 
 
+# the column of the completion table (Completion) that holds a decode job ended by an
+# output write error: "result" gives CB_CRC_OK and MAX_ITER from the decode, "killed" gives 0
+OUTPUT_ERROR_COLUMN = "result"
+
+
+def output_error_case(name, seed, tb_size, num_rb, burst, other=False, fault=True):
+    """A 16QAM decode job of several code blocks whose output burst covering the first, a
+    middle (byte 768, in code block 1) or the last output byte answers SLVERR once; other puts
+    a job on carrier 1 in the same subframe."""
+    b = CaseBuilder(name, seed)
+    b.check_estimates = True
+    b.config.early_stop = False
+    b.add_carrier(0, 610, 3, default_channel(seed))
+    if other:
+        # two carriers at one sample every two cycles would fill the FFT
+        b.params["SAMPLE_PERIOD"] = 4
+        b.add_carrier(1, 610, 2, default_channel(seed + 1, cfo_hz=-600.0, delay=5))
+    failing = decode_job(b, tb_size=tb_size, num_rb=num_rb, rb_start=0, modulation=1, proc=60,
+                         ndi=1, root=131, seed_idx=5)
+    beside = None
+    if other:
+        beside = decode_job(b, carrier=1, tb_size=12216, num_rb=45, rb_start=50, modulation=1,
+                            proc=61, root=97, n_cs=4, seed_idx=9)
+    retx = decode_job(b, stream_index=2, tb_size=tb_size, num_rb=num_rb, rb_start=20,
+                      modulation=1, proc=60, ndi=1, rv=2, root=113, n_cs=3, seed_idx=5,
+                      after_cpl=2 if other else 1)
+    tx = b.transmit(failing)
+    if other:
+        b.transmit(beside)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    seg = coding.segment(tb_size, failing.desc.qm, num_rb)
+    out_bytes = tb_size // 8
+    last_beat = (out_bytes - 1) // 32 * 32
+    address = {"first": 0, "middle": 768, "last": last_beat}[burst]
+
+    # a burst holds at most 16 beats, so the first and the last burst miss that beat
+    block_bytes = (seg.sizes[0] - 24 - seg.filler) // 8
+    if burst == "middle" and not (seg.num_cb >= 3 and max(16 * 32, block_bytes) <= address
+                                  < last_beat - 15 * 32):
+        raise AssertionError("%s: the middle beat must lie in code block 1 and in neither the"
+                             " first nor the last burst" % name)
+    jobs = [entry for entry in (failing, beside, retx) if entry is not None]
+    for entry in jobs:
+        line = b.entries.index(entry)
+        b.checks.append("window %d %x %x" % (line, entry.desc.out_addr,
+                                              entry.desc.out_addr + entry.desc.tb_size // 8))
+        b.checks.append("reserved_zero %d" % line)
+    b.admit(failing)
+    if other:
+        b.admit(beside)
+    b.check_status = True
+    if fault:
+        alone = rx.decode_soft(failing.desc, b.receive(failing), b.config, failing.mode, None,
+                               failing.flags)
+        if alone.status != rx.OK:
+            raise AssertionError("%s: the job must decode without the error" % name)
+
+        # every block has left the decoder before the last burst, and block 0 before a burst
+        # of block 1, but no block surely before the first burst
+        counted = {"first": (0, seg.num_cb), "middle": (1, seg.num_cb),
+                   "last": seg.num_cb}[burst]
+        b.kill(failing, rx.OUTPUT_ERROR, in_flight=True, counted=counted)
+        b.event(failing, "bus")
+        b.params["ERR_WRITE_ADDR"] = "%x" % (failing.desc.out_addr + address)
+        line = b.entries.index(failing)
+        b.checks.append("field %d CPL_NUM_CB ffffffff %x" % (line, seg.num_cb))
+        b.checks.append("field %d CPL_SLOT ffffffff 0" % line)
+        if OUTPUT_ERROR_COLUMN == "killed":
+            b.checks.append("field %d CPL_CB_CRC_OK ffffffff 0" % line)
+            b.checks.append("field %d CPL_MAX_ITER ffffffff 0" % line)
+        elif burst == "last":
+            b.checks.append("field %d CPL_CB_CRC_OK ffffffff %x" % (line, alone.cb_crc_ok))
+            b.checks.append("field %d CPL_MAX_ITER ffffffff %x" % (line, alone.iterations))
+
+        # the error comes after the front end, so the estimates were made
+        b.expect_estimates(failing)
+        b.checks.append("est_killed %d" % line)
+    elif b.complete(failing, exact_iterations=True).status != rx.OK:
+        raise AssertionError("%s: the job must pass without the error" % name)
+    if other and b.complete(beside, exact_iterations=True).status != rx.OK:
+        raise AssertionError("%s: the job on carrier 1 must pass" % name)
+    b.admit(retx)
+    result = b.complete(retx, exact_iterations=True)
+    if not fault:
+        return b
+    if result.status != rx.OK or result.flags != rx.NO_STORED_DATA:
+        raise AssertionError("%s: the retransmission must run NEW and pass" % name)
+    b.event(retx, "dependent")
+    b.reference = output_error_case(name, seed, tb_size, num_rb, burst, other, fault=False)
+    sizes = sorted(set(seg.sizes))
+    b.notes.append("early stop off; a 16QAM job at M %d on subframe 611 (process 60, NDI 1,"
+                   " TB %d bits, C %d, K %s) whose output burst covering byte %d answers"
+                   " SLVERR once completes OUTPUT_ERROR within 4,000 cycles of that response,"
+                   " with NUM_CB, SLOT, flags and estimates checked, and its output bursts stay"
+                   " inside its own output;"
+                   % (num_rb, tb_size, seg.num_cb, " and ".join(str(k) for k in sizes),
+                      address))
+    if other:
+        b.notes.append("a 16QAM job at M 45 (TB 12216 bits, C 2, K 6144) on carrier 1 in the"
+                       " same subframe must equal the model and the run without the error;")
+    b.notes.append("a retransmission to process 60 with NDI 1 on subframe 612, posted after"
+                   " the completions, passes as NEW with NO_STORED_DATA")
+    return b
+
+
+def case_output_error_first(seed):
+    return output_error_case("output_error_first", seed, 12216, 45, "first")
+
+
+def case_output_error_small_k(seed):
+    return output_error_case("output_error_small_k", seed, 6128, 20, "first")
+
+
+def case_output_error_k4096(seed):
+    return output_error_case("output_error_k4096", seed, 12224, 45, "first")
+
+
+def case_output_error_carriers(seed):
+    return output_error_case("output_error_carriers", seed, 12216, 45, "first", other=True)
+
+
+def case_output_error_middle(seed):
+    return output_error_case("output_error_middle", seed, 18336, 60, "middle")
+
+
+def case_output_error_last(seed):
+    return output_error_case("output_error_last", seed, 18336, 60, "last")
+
+
 def case_desc_error(seed, fault=True):
     b = CaseBuilder("desc_error", seed)
     b.check_estimates = True
@@ -2176,6 +2307,12 @@ CASES = {
     "dec_watchdog": case_dec_watchdog,
     "iter_cap": case_iter_cap,
     "output_error": case_output_error,
+    "output_error_first": case_output_error_first,
+    "output_error_small_k": case_output_error_small_k,
+    "output_error_k4096": case_output_error_k4096,
+    "output_error_carriers": case_output_error_carriers,
+    "output_error_middle": case_output_error_middle,
+    "output_error_last": case_output_error_last,
     "desc_error": case_desc_error,
     "k528": case_k528,
     "reduced_build": case_reduced_build,

@@ -112,6 +112,22 @@ module mh_tb_dram
   } return_t;
   return_t read_returns[$];
 
+  // strobed bytes of every write burst and every write response, error or not
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] low;
+    logic [AXI_ADDR_W-1:0] high;
+    longint cycle;
+  } span_t;
+  span_t write_spans[$];
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int len;
+    longint cycle;
+  } response_t;
+  response_t write_responses[$];
+
   initial begin
     o_arready = 1'b0;
     o_awready = 1'b0;
@@ -299,6 +315,26 @@ module mh_tb_dram
     return 1'b0;
   endfunction
 
+  // lowest and highest strobed byte of the staged burst, before the memory decides on an error
+  function automatic void record_span(input burst_t burst);
+    logic [AXI_ADDR_W-1:0] address;
+    span_t span;
+    bit found;
+    found = 1'b0;
+    foreach (staged[b])
+    for (int lane = 0; lane < BEAT_BYTES; lane++)
+    if (staged[b].strb[lane]) begin
+      address = burst.addr + AXI_ADDR_W'(b * BEAT_BYTES + lane);
+      if (!found || address < span.low) span.low = address;
+      if (!found || address >= span.high) span.high = address + 1;
+      found = 1'b1;
+    end
+    if (!found) return;
+    span.id = burst.id;
+    span.cycle = cycle;
+    write_spans.push_back(span);
+  endfunction
+
   always @(posedge i_clk) begin
     burst_t burst;
     wbeat_t beat;
@@ -360,6 +396,7 @@ module mh_tb_dram
         if (staged.size() == write_queue[0].len + 1) begin
           burst = write_queue.pop_front();
           stat_write_beats[burst.id[AXI_ID_W-1-:2]] += staged.size();
+          record_span(burst);
           if (burst.err) stat_write_errors++;
           else
             foreach (staged[b]) begin
@@ -404,6 +441,8 @@ module mh_tb_dram
 
       // write responses
       if (o_bvalid && i_bready) begin
+        write_responses.push_back('{id: resp_queue[0].id, addr: resp_queue[0].addr,
+                                    len: resp_queue[0].len, cycle: cycle});
         if (o_bresp != RESP_OKAY) begin
           error_cycles.push_back(cycle);
           error_bursts.push_back('{addr: resp_queue[0].addr, len: resp_queue[0].len, cycle: cycle});

@@ -14,6 +14,7 @@ module tb_mh_bdm #(
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int NO_COMPLETION = 255;
   localparam longint RECOVERY_LIMIT = 4000;
+  localparam logic [1:0] REQUESTER_OUTPUT = 2'd2;
 
   // settings
   string case_dir = "case";
@@ -463,6 +464,24 @@ module tb_mh_bdm #(
   longint recovery_worst = -1;
   int recovery_count = 0;
   int watchdog_cycles = 32'h000F_FFFF;
+
+  // completion fields and output windows that a case gives per descriptor
+  typedef struct {
+    string name;
+    logic [31:0] mask;
+    logic [31:0] value;
+  } field_check_t;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] low;
+    logic [AXI_ADDR_W-1:0] high;
+  } window_t;
+
+  field_check_t field_checks[int][$];
+  bit est_killed[int];
+  bit reserved_zero[int];
+  window_t windows[int];
+  longint cpl_written[int];
 
   function automatic bit stall();
     return backpressure > 0 && $urandom_range(99) < backpressure;
@@ -921,6 +940,24 @@ module tb_mh_bdm #(
       end else if (tokens.size() == 2 && tokens[0] == "same_cycle") begin
         ok = parse_dec(tokens[1], a);
         if (ok) same_cycle_wanted = int'(a);
+      end else if (tokens.size() == 5 && tokens[0] == "field") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_hex(tokens[3], hex_a)) ok = 1'b0;
+        if (!parse_hex(tokens[4], hex_b)) ok = 1'b0;
+        if (mh_field_mask(tokens[2]) == 0) ok = 1'b0;
+        if (ok)
+          field_checks[int'(a)].push_back('{name: tokens[2], mask: hex_a[31:0], value: hex_b[31:0]});
+      end else if (tokens.size() == 2 && tokens[0] == "est_killed") begin
+        ok = parse_dec(tokens[1], a);
+        if (ok) est_killed[int'(a)] = 1'b1;
+      end else if (tokens.size() == 2 && tokens[0] == "reserved_zero") begin
+        ok = parse_dec(tokens[1], a);
+        if (ok) reserved_zero[int'(a)] = 1'b1;
+      end else if (tokens.size() == 4 && tokens[0] == "window") begin
+        ok = parse_dec(tokens[1], a);
+        if (!parse_hex(tokens[2], hex_a)) ok = 1'b0;
+        if (!parse_hex(tokens[3], hex_b) || hex_b <= hex_a) ok = 1'b0;
+        if (ok) windows[int'(a)] = '{low: AXI_ADDR_W'(hex_a), high: AXI_ADDR_W'(hex_b)};
       end else if (tokens.size() == 3 && tokens[0] == "iter") begin
         ok = parse_dec(tokens[1], a);
         if (!parse_dec(tokens[2], b)) ok = 1'b0;
@@ -1900,7 +1937,42 @@ module tb_mh_bdm #(
       fail($sformatf(
            "%s: MAX_ITER %0d, expected %0d", who, beat_field(cpl, "CPL_MAX_ITER"), iter_expect[line]
            ));
-    if (est_expect.exists(line) && status == e.status && !killed_early(status)) begin
+    if (field_checks.exists(line))
+      foreach (field_checks[line][i]) begin
+        field_check_t check;
+        logic [31:0] value;
+        check = field_checks[line][i];
+        value = beat_field(cpl, check.name);
+        if ((value & check.mask) != check.value)
+          fail($sformatf("%s: %s %h, expected %h under mask %h", who, check.name, value,
+                         check.value, check.mask));
+      end
+    if (reserved_zero.exists(line)) begin
+      logic [255:0] used;
+      string names[12] = '{
+          "CPL_STATUS",
+          "CPL_SLOT",
+          "CPL_DESC_INDEX",
+          "CPL_FLAGS",
+          "CPL_HARQ_PROC",
+          "CPL_SUBFRAME",
+          "CPL_CB_CRC_OK",
+          "CPL_NUM_CB",
+          "CPL_MAX_ITER",
+          "CPL_NOISE_VAR",
+          "CPL_TIMING_OFFSET",
+          "CPL_FINISH_TIME"
+      };
+      used = '0;
+      foreach (names[i]) used[32*mh_field_word(names[i])+:32] |= 32'(mh_field_mask(names[i]));
+      if ((cpl & ~used) != '0)
+        fail($sformatf("%s: bits outside the completion fields set (%h)", who, cpl & ~used));
+    end
+    cpl_written[line] = u_dram.last_write_cycle(cpl_base + AXI_ADDR_W'(entry * RING_ENTRY));
+
+    // a job killed after its front end keeps its estimates
+    if (est_expect.exists(line) && status == e.status &&
+        (!killed_early(status) || est_killed.exists(line))) begin
       int noise;
       int timing;
       noise  = int'(beat_field(cpl, "CPL_NOISE_VAR"));
@@ -2321,6 +2393,55 @@ module tb_mh_bdm #(
     check_cpl_irq = 1'b0;
   endtask
 
+  function automatic bit overlaps(input logic [AXI_ADDR_W-1:0] start, input int len,
+                                  input window_t window);
+    return start < window.high && start + AXI_ADDR_W'((len + 1) * (AXI_DATA_W / 8)) > window.low;
+  endfunction
+
+  // every strobed byte of the output requester lies in the window of a job, and a job's
+  // window sees no burst and no response once its completion is written
+  function automatic void check_output_windows();
+    if (windows.num() == 0) return;
+    foreach (u_dram.write_spans[i]) begin
+      bit contained;
+      if (u_dram.write_spans[i].id[AXI_ID_W-1-:2] != REQUESTER_OUTPUT) continue;
+      contained = 1'b0;
+      foreach (windows[line])
+      if (u_dram.write_spans[i].low >= windows[line].low &&
+          u_dram.write_spans[i].high <= windows[line].high)
+        contained = 1'b1;
+      if (!contained)
+        fail($sformatf("output write of bytes %h to %h at cycle %0d lies outside the output of every job",
+                       u_dram.write_spans[i].low, u_dram.write_spans[i].high - 1,
+                       u_dram.write_spans[i].cycle));
+    end
+    foreach (windows[line]) begin
+      int bursts;
+      longint answered;
+      if (!cpl_written.exists(line)) continue;
+      bursts = 0;
+      answered = -1;
+      foreach (u_dram.requests[i])
+      if (u_dram.requests[i].is_write && overlaps(u_dram.requests[i].addr, u_dram.requests[i].len,
+                                                  windows[line])) begin
+        bursts++;
+        if (u_dram.requests[i].cycle >= cpl_written[line])
+          fail($sformatf("descriptor %0d: output burst at %h issued at cycle %0d, its completion written at %0d",
+                         line, u_dram.requests[i].addr, u_dram.requests[i].cycle,
+                         cpl_written[line]));
+      end
+      foreach (u_dram.write_responses[i])
+      if (overlaps(u_dram.write_responses[i].addr, u_dram.write_responses[i].len, windows[line])) begin
+        answered = u_dram.write_responses[i].cycle;
+        if (answered >= cpl_written[line])
+          fail($sformatf("descriptor %0d: output burst at %h answered at cycle %0d, its completion written at %0d",
+                         line, u_dram.write_responses[i].addr, answered, cpl_written[line]));
+      end
+      note($sformatf("descriptor %0d: %0d output bursts, last answered at cycle %0d, completion written at %0d",
+                     line, bursts, answered, cpl_written[line]));
+    end
+  endfunction
+
   task automatic final_checks();
     logic [31:0] value;
     logic [31:0] prod;
@@ -2579,6 +2700,7 @@ module tb_mh_bdm #(
       mid_reset();
       host_epoch(1'b0);
     end
+    check_output_windows();
     if (fail_count == 0) final_checks();
     finish_test("end of case");
   end
