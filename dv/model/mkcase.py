@@ -1984,11 +1984,6 @@ def case_output_error(seed, fault=True):
     return b
 
 
-# the column of the completion table (Completion) that holds a decode job ended by an
-# output write error: "result" gives CB_CRC_OK and MAX_ITER from the decode, "killed" gives 0
-OUTPUT_ERROR_COLUMN = "result"
-
-
 def output_error_case(name, seed, tb_size, num_rb, burst, other=False, fault=True):
     """A 16QAM decode job of several code blocks whose output burst covering the first, a
     middle (byte 768, in code block 1) or the last output byte answers SLVERR once; other puts
@@ -2038,9 +2033,7 @@ def output_error_case(name, seed, tb_size, num_rb, burst, other=False, fault=Tru
         b.admit(beside)
     b.check_status = True
     if fault:
-        alone = rx.decode_soft(failing.desc, b.receive(failing), b.config, failing.mode, None,
-                               failing.flags)
-        if alone.status != rx.OK:
+        if b.decode_alone(failing) != rx.OK:
             raise AssertionError("%s: the job must decode without the error" % name)
 
         # every block has left the decoder before the last burst, and block 0 before a burst
@@ -2051,14 +2044,12 @@ def output_error_case(name, seed, tb_size, num_rb, burst, other=False, fault=Tru
         b.event(failing, "bus")
         b.params["ERR_WRITE_ADDR"] = "%x" % (failing.desc.out_addr + address)
         line = b.entries.index(failing)
+
+        # an output error is a kill, whichever burst it answers
         b.checks.append("field %d CPL_NUM_CB ffffffff %x" % (line, seg.num_cb))
         b.checks.append("field %d CPL_SLOT ffffffff 0" % line)
-        if OUTPUT_ERROR_COLUMN == "killed":
-            b.checks.append("field %d CPL_CB_CRC_OK ffffffff 0" % line)
-            b.checks.append("field %d CPL_MAX_ITER ffffffff 0" % line)
-        elif burst == "last":
-            b.checks.append("field %d CPL_CB_CRC_OK ffffffff %x" % (line, alone.cb_crc_ok))
-            b.checks.append("field %d CPL_MAX_ITER ffffffff %x" % (line, alone.iterations))
+        b.checks.append("field %d CPL_CB_CRC_OK ffffffff 0" % line)
+        b.checks.append("field %d CPL_MAX_ITER ffffffff 0" % line)
 
         # the error comes after the front end, so the estimates were made
         b.expect_estimates(failing)
@@ -2079,8 +2070,8 @@ def output_error_case(name, seed, tb_size, num_rb, burst, other=False, fault=Tru
     b.notes.append("early stop off; a 16QAM job at M %d on subframe 611 (process 60, NDI 1,"
                    " TB %d bits, C %d, K %s) whose output burst covering byte %d answers"
                    " SLVERR once completes OUTPUT_ERROR within 4,000 cycles of that response,"
-                   " with NUM_CB, SLOT, flags and estimates checked, and its output bursts stay"
-                   " inside its own output;"
+                   " with NUM_CB, SLOT, flags and estimates, CB_CRC_OK and MAX_ITER 0, and its"
+                   " output bursts stay inside its own output;"
                    % (num_rb, tb_size, seg.num_cb, " and ".join(str(k) for k in sizes),
                       address))
     if other:
