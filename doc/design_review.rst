@@ -293,7 +293,7 @@ that covers each case, or says that none does yet.
      - At the first error response of a decode job, ``mh_crc`` raises a kill request with reason OUTPUT_ERROR, a new registered kill source of ``mh_ctl`` that ranks after the decoder's report and before LATE. From the cycle of the response it issues no burst of the slot, discards the job's later beats, holds the slot busy until the kill and reports no result, so every decode OUTPUT_ERROR ends as a kill once the writes issued before the error are answered. The result no longer carries an output error field. The specification (Kill path, Decoded output) and the architecture (Control) state this.
      - ``make unit T=crc`` (two code blocks of K = 6,144 with an error on the first burst: one of three bursts written, no burst offered after the response, one request in the next cycle, no result; also C = 3 with an error on the third burst, a one-burst job, and an error response in the cycle in which the job's last burst could be issued); ``make unit T=ctl`` (output error kills, alone, with other sources in one cycle and around a result); ``make top T=output_error`` has one code block
    * - C27
-     - A 16QAM decode job of two code blocks of K = 6,144 (TB 12,216 bits, M = 45, early stop off), alone in the block, whose first output burst is answered with SLVERR, then a retransmission to its process posted after its completion, which is admitted into the same slot. The OUTPUT_ERROR completion is written 792 cycles after the error, but the retransmission writes only its last 25 beats, as two bursts at the killed job's ``OUT_ADDR`` + 0x2E0 and + 0x4E0, never writes its own output buffer and completes OK. The same happens with 300 cycles of memory latency and with 30 % backpressure on the memory (run by hand with ``PLUSARGS``).
+     - A 16QAM decode job of two code blocks of K = 6,144 (TB 12,216 bits, M = 45, early stop off), alone in the block, whose first output burst is answered with SLVERR, then a retransmission to its process posted after its completion, which is admitted into the same slot. The OUTPUT_ERROR completion is written 792 cycles after the error, but the retransmission writes only its last 25 beats, as two bursts at the killed job's ``OUT_ADDR`` + 0x2E0 and + 0x4E0, never writes its own output buffer and completes OK. The same happens with 300 cycles of memory latency and with 30 % backpressure on the memory (run by hand with ``PLUSARGS``), and with a new job on another process in place of the retransmission (a copy of the case with its descriptor changed, run by hand), so the slot carries the fault, not the process.
      - serious
      - Open. The retransmission's output is lost while its status says OK, and another job's buffer is overwritten after that job's completion was published.
      - ``make top T=output_error_first`` fails (known issue). ``T=output_error_carriers``, where a job of carrier 1 in slot 1 passes through ``mh_crc`` between the two, and ``T=output_error_k4096``, ``T=output_error_middle``, ``T=output_error_last`` and ``T=output_error_small_k`` pass
