@@ -63,7 +63,9 @@ The specification is `doc/interface.rst`, the design is described in
   a muted carrier, HARQ read and write-back errors, parity errors in the
   staging buffer, the decoder input memory and the extrinsic memory, the
   decoder watchdog, the iteration cap at 1 and 8, output write, descriptor
-  read and completion write errors.
+  read and completion write errors, and output write errors of jobs with two
+  and three code blocks on the first, a middle and the last burst, also
+  beside a job on another carrier (`output_error_*`).
 - The statistics counters (`STAT_JOBS`, `STAT_CRC_FAIL`, `STAT_KILLED`,
   `STAT_CB`), the `CAR_STATUS` overrun bit, the interrupt causes and the
   completion's noise and timing estimates checked against the model.
@@ -201,7 +203,7 @@ taken while other builds shared the cores, so their run times say little.
 | Floating-point model, K = 6,144, rate 1/3, QPSK, eight iterations | | 14.0 %, 8.7 % and 7.1 % at 0.40, 0.42 and 0.44 dB Eb/N0 (1,000 blocks per point, seed 1), so 10 % at about 0.42 dB; the 0.43 dB point of `make bler-rtl` comes from the fit in `dv/perf/README.rst` (seeds 201 to 203) | `make bler-model` |
 | Encoder cycles per block, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 | 3,085 | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst completion 193,249 cycles (0.484 ms) with early stop, 332,767 cycles (0.833 ms) without; job slots 12 at every loaded boundary, staging, decoder input and completion queues 0 | `make fullload` |
-| Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 in the directed cases (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; output write error 16 (`output_error`, one code block); iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 16 to 1,118 (`random_14`, outside `make test`); a RETX job aborted after its first block was combined 698 (`abort_retx_combined`) | `make top T=<case>`, figure printed by the testbench |
+| Recovery after an event that ends a job, from the event | at most 4,000 cycles | worst 923 in the directed cases (abort during the output write); staging, decoder input and extrinsic parity 199, 73 and 12; watchdog 39; output write error 16 (`output_error`, one code block), 16 to 792 for jobs of two and three code blocks (`output_error_*`); iteration cap at most 162; late 12 to 701; in-flight aborts of the random traffic 16 to 1,118 (`random_14`, outside `make test`); a RETX job aborted after its first block was combined 698 (`abort_retx_combined`) | `make top T=<case>`, figure printed by the testbench |
 | Output write error of a decode job of several code blocks | completion within 4,000 cycles of the error | kill request 1 cycle after the error response, no burst issued from that cycle; K = 6,144, C = 2, error on the first burst: 1 of 3 bursts written, slot free 40 cycles after the error (kill 37 cycles after the request) | `make unit T=crc` |
 | Delay added by a HARQ read or write-back error | at most 4,000 cycles | at most 1,018 (`retx_after_fetch_flush`) | `make top T=<case>` |
 | Kill wait at 64 slots, 64 jobs aborted while stale jobs refill the freed low slots | at most 80 cycles | 70 cycles (slot 63, six refill kills ahead) | `make unit T=ctl` |
@@ -321,6 +323,9 @@ and not every unit has a routed layout.
   reading 1 with no injection held. The specification states these outcomes
   of the RTL (Concurrent requests, design review row C23); the case stays as
   the record of the missing cancel.
+- Design review row C27: after an output error kill, the next job in the same
+  slot writes only its last beats, into the killed job's buffer, and
+  completes OK (`make top T=output_error_first`, a known failure).
 - The concurrent forms of the formal wrappers (`make -C dv/formal sim lint`)
   are not part of CI, and the kill rule's concurrent form is not built by
   them.
