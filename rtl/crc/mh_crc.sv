@@ -202,7 +202,11 @@ module mh_crc
   logic  [     CRC_W-1:0] crc_value;
   logic                   job_kill;
 
-  assign b_valid  = a_valid_r && !a_kill;
+  // A beat that opens no job continues only the job open here in its own slot. Beats of a job
+  // whose first block never arrived are dropped, because the packing state still belongs to an
+  // earlier job, killed or done, and its output address would be reused.
+  assign b_valid = a_valid_r && !a_kill &&
+      (a_job_first_r || (job_active_r && (job_slot_r == a_slot_r)));
   assign job_kill = job_active_r && slot_killed(job_slot_r);
   assign tb_bytes = a_tb_bytes_r;
 
@@ -787,6 +791,28 @@ module mh_crc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         sva_requested_r[s] && !i_killed[s] && !sva_killed_r[s] |-> o_busy[s]);
   end
+
+  // output window of the job last seen in each slot, from its block headers
+  logic [N_JOB_SLOTS-1:0][AXI_ADDR_W-1:0] sva_out_addr_r;
+  logic [N_JOB_SLOTS-1:0][ TB_BYTE_W-1:0] sva_out_bytes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      sva_out_addr_r[i_bits_hdr.slot]  <= i_bits_hdr.out_addr;
+      sva_out_bytes_r[i_bits_hdr.slot] <= i_bits_hdr.tb_size[TB_W-1:3];
+    end
+  end
+
+  // every beat and every burst lies inside the output of its own job
+  a_beat_in_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pack_write |-> (beat_addr >= a_out_addr_r) &&
+      (64'(beat_addr - a_out_addr_r) < 64'(tb_bytes)));
+  a_burst_in_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_load && !desc_drop |-> (desc_head.addr >= sva_out_addr_r[desc_head.slot]) &&
+      (64'(desc_head.addr - sva_out_addr_r[desc_head.slot]) + AXI_STRB_W * 64'(desc_head.len) <
+       64'(sva_out_bytes_r[desc_head.slot])));
 `endif
 
 endmodule

@@ -52,7 +52,7 @@ KILLS = ["none", "input", "last_aw", "last_w", "input_done", "first", "middle", 
 
 
 def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, error_burst=None,
-             kill="none", zero_decisions=False, idle_after=False, race=False):
+             kill="none", zero_decisions=False, idle_after=False, race=False, skip_first=False):
     tb = [rng.getrandbits(1) for _ in range(tb_size)]
     stream = tb + crc_bits(tb, POLY_A, INIT_A)
     sizes, filler = segment(tb_size)
@@ -97,6 +97,7 @@ def make_job(rng, slot, tb_size, out_addr, corrupt=False, all_zero_cb=None, erro
         "max_iter": max(it for _, _, it in results), "all_zero": int(all_zero_cb is not None),
         "bytes": out_bytes, "error_burst": -1 if error_burst is None else error_burst,
         "kill": KILLS.index(kill), "idle_after": int(idle_after), "race": int(race),
+        "skip_first": int(skip_first),
     }
 
 
@@ -161,6 +162,15 @@ def main():
         # second and the third, the job's last, waits to be issued
         make_job(rng, 29, 10752, 0x01002E0000, error_burst=0, race=True),
         make_job(rng, 30, 608, 0x01002F0000),
+        # The slot of a job ended by an output error takes a job whose first code block never
+        # arrives, as when the decoder drops it, and which is killed after its last beat; then a
+        # whole job. A job in the slot of a job killed in the middle of a block follows.
+        make_job(rng, 31, 12216, 0x0100300000, error_burst=0, idle_after=True),
+        make_job(rng, 31, 12216, 0x0100310000, kill="input_done", idle_after=True,
+                 skip_first=True),
+        make_job(rng, 31, 12216, 0x0100340000),
+        make_job(rng, 34, 12216, 0x0100320000, kill="middle", idle_after=True),
+        make_job(rng, 34, 2000, 0x0100330000),
     ]
     # all-zero decisions pass a crc that starts from zero, and must fail here
     for j in jobs[14:16]:
@@ -175,13 +185,16 @@ def main():
     assert jobs[19]["c"] == 1 and jobs[19]["all_zero"] == 1 and jobs[20]["all_zero"] == 0
     assert jobs[44]["c"] == 2 and jobs[44]["sizes"] == [6144] * 2
     assert len(jobs[46]["bytes"]) == 2 * 512 + 320
+    assert jobs[48]["slot"] == jobs[49]["slot"] == jobs[50]["slot"]
+    assert jobs[48]["sizes"] == jobs[49]["sizes"] == [6144] * 2
+    assert jobs[51]["slot"] == jobs[52]["slot"]
     with open(os.path.join(out_dir, "crc_jobs.txt"), "w") as f:
         f.write("%d\n" % len(jobs))
         for j in jobs:
-            f.write("%d %d %x %d %d %d %d %x %d %d %d %d %d %d\n" % (
+            f.write("%d %d %x %d %d %d %d %x %d %d %d %d %d %d %d\n" % (
                 j["slot"], j["tb_size"], j["out_addr"], j["c"], j["filler"], j["tb_ok"],
                 j["max_iter"], j["cb_ok"], j["all_zero"], j["error_burst"], len(j["bytes"]),
-                j["kill"], j["idle_after"], j["race"]))
+                j["kill"], j["idle_after"], j["race"], j["skip_first"]))
             for r, (k, bits, result) in enumerate(zip(j["sizes"], j["blocks"], j["results"])):
                 f.write("%d %d %d %d\n" % (k, result[0], result[1], result[2]))
                 words = []

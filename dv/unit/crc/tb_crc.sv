@@ -93,11 +93,15 @@ module tb_crc;
   int job_kill[MAX_JOBS];
   int job_idle[MAX_JOBS];
   int job_race[MAX_JOBS];
+  int job_skip[MAX_JOBS];
   int race_release;
   int race_job;
   int n_results;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
+  logic admit_valid;
+  logic [SLOT_W-1:0] admit_slot;
+  int slot_job[N_JOB_SLOTS];
   int kill_q[$];
   int kill_cycle[MAX_JOBS];
   int kill_armed[MAX_JOBS];
@@ -210,7 +214,7 @@ module tb_crc;
     for (int j = 0; j < n_jobs; j++) begin
       void'($fscanf(
           fd,
-          "%d %d %h %d %d %d %d %h %d %d %d %d %d %d",
+          "%d %d %h %d %d %d %d %h %d %d %d %d %d %d %d",
           job_slot[j],
           job_tb[j],
           job_addr[j],
@@ -224,7 +228,8 @@ module tb_crc;
           job_n_bytes[j],
           job_kill[j],
           job_idle[j],
-          job_race[j]
+          job_race[j],
+          job_skip[j]
       ));
       if (job_kill[j] == 0 && job_error_burst[j] < 0) n_results++;
       for (int r = 0; r < job_c[j]; r++) begin
@@ -281,6 +286,7 @@ module tb_crc;
       feed_cb <= 0;
       feed_word <= 0;
       kill_valid <= 1'b0;
+      admit_valid <= 1'b0;
       hold_job = -1;
       coincide_job = -1;
     end else begin
@@ -288,6 +294,7 @@ module tb_crc;
       r = feed_cb;
       w = feed_word;
       kill_valid <= 1'b0;
+      admit_valid <= 1'b0;
       input_kill = 1'b0;
       if (coincide_job >= 0) begin
         // the kill went out with the last beat on offer
@@ -327,6 +334,8 @@ module tb_crc;
             w++;
           end
         end
+        // a job that lost its first code block upstream starts with the second
+        if (j < n_jobs && r == 0 && w == 0 && job_skip[j] != 0) r = 1;
         fresh   = !(bits_valid && !bits_ready);
         present = j < n_jobs && hold_job < 0 && (!fresh || $urandom_range(99) < VALID_PERCENT);
         // nothing follows an idle killed job until its slot is free
@@ -340,6 +349,24 @@ module tb_crc;
                      hold_job, job_slot[hold_job], RECOVERY_BOUND);
             errors++;
             hold_job = -1;
+          end
+        end
+        // A slot used before takes its next job once it reads free. The admission clears the
+        // killed state a cycle ahead of the job's first beat, as mh_ctl clears it.
+        if (j < n_jobs && r == job_skip[j] && w == 0 && fresh && hold_job < 0 &&
+            slot_job[job_slot[j]] != j)
+        begin
+          if (slot_job[job_slot[j]] < 0) begin
+            slot_job[job_slot[j]] = j;
+          end else begin
+            present = 1'b0;
+            if (!busy[job_slot[j]]) begin
+              admit_valid <= 1'b1;
+              admit_slot <= SLOT_W'(job_slot[j]);
+              $display("job %0d admitted into slot %0d of job %0d at cycle %0d", j, job_slot[j],
+                       slot_job[job_slot[j]], cycle);
+              slot_job[job_slot[j]] = j;
+            end
           end
         end
         // kills of jobs whose beats all arrive
@@ -392,6 +419,8 @@ module tb_crc;
       feed_cb   <= r;
       feed_word <= w;
       if (present) begin
+        // a job straight behind an input kill skips the admission step above
+        if (slot_job[job_slot[j]] < 0) slot_job[job_slot[j]] = j;
         bits_valid <= 1'b1;
         bits_hdr <= '{
             slot: SLOT_W'(job_slot[j]),
@@ -624,7 +653,7 @@ module tb_crc;
     end
     if (i_rst_n && err_valid) begin
       j = -1;
-      for (int n = 0; n < n_jobs; n++) if (job_slot[n] == int'(err_slot)) j = n;
+      j = slot_job[err_slot];
       if (j < 0 || job_error_burst[j] < 0 || err_resp_cycle[j] < 0) begin
         $display("ERROR: kill request for slot %0d, which had no error response", err_slot);
         errors++;
@@ -646,11 +675,14 @@ module tb_crc;
     end
   end
 
-  // killed state of mh_ctl: set from the cycle after the kill, never cleared because no slot is
-  // admitted again here
+  // killed state of mh_ctl: set from the cycle after the kill, cleared by the next admission
   always @(posedge i_clk) begin
-    if (!i_rst_n) killed <= '0;
-    else if (kill_valid) killed[kill_slot] <= 1'b1;
+    if (!i_rst_n) begin
+      killed <= '0;
+    end else begin
+      if (admit_valid) killed[admit_slot] <= 1'b0;
+      if (kill_valid) killed[kill_slot] <= 1'b1;
+    end
   end
 
   // the last cycle in which each killed slot read busy, and no busy bit set again once it has
@@ -665,7 +697,7 @@ module tb_crc;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       for (int j = 0; j < n_jobs; j++) begin
-        if (kill_cycle[j] >= 0 && cycle > kill_cycle[j] + 1) begin
+        if (kill_cycle[j] >= 0 && cycle > kill_cycle[j] + 1 && slot_job[job_slot[j]] == j) begin
           if (!busy[job_slot[j]]) begin
             busy_freed[j] = 1;
           end else if (busy_freed[j] == 1) begin
@@ -696,7 +728,8 @@ module tb_crc;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       for (int j = 0; j < n_jobs; j++) begin
-        if ((job_kill[j] != 0 || job_error_burst[j] >= 0) && busy[job_slot[j]])
+        if ((job_kill[j] != 0 || job_error_burst[j] >= 0) && busy[job_slot[j]] &&
+            slot_job[job_slot[j]] == j)
           last_busy_cycle[j] = cycle;
       end
     end
@@ -815,7 +848,7 @@ module tb_crc;
     int j;
     if (i_rst_n && res_valid) begin
       j = -1;
-      for (int n = 0; n < n_jobs; n++) if (job_slot[n] == int'(res.slot)) j = n;
+      j = slot_job[res.slot];
       results_seen++;
       if (j < 0 || job_done[j] != 0 || job_kill[j] != 0 || job_error_burst[j] >= 0) begin
         $display("ERROR: unexpected result for slot %0d", res.slot);
@@ -873,6 +906,7 @@ module tb_crc;
       bursts_at_error[j] = 0;
     end
     b_job_now = -1;
+    for (int s = 0; s < N_JOB_SLOTS; s++) slot_job[s] = -1;
     race_release = -1;
     race_job = -1;
     aw_block = 1'b0;
