@@ -293,7 +293,7 @@ module tb_crc;
       j = feed_job;
       r = feed_cb;
       w = feed_word;
-      kill_valid <= 1'b0;
+      kill_valid  <= 1'b0;
       admit_valid <= 1'b0;
       input_kill = 1'b0;
       if (coincide_job >= 0) begin
@@ -362,7 +362,7 @@ module tb_crc;
             present = 1'b0;
             if (!busy[job_slot[j]]) begin
               admit_valid <= 1'b1;
-              admit_slot <= SLOT_W'(job_slot[j]);
+              admit_slot  <= SLOT_W'(job_slot[j]);
               $display("job %0d admitted into slot %0d of job %0d at cycle %0d", j, job_slot[j],
                        slot_job[job_slot[j]], cycle);
               slot_job[job_slot[j]] = j;
