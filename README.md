@@ -323,9 +323,13 @@ and not every unit has a routed layout.
   reading 1 with no injection held. The specification states these outcomes
   of the RTL (Concurrent requests, design review row C23); the case stays as
   the record of the missing cancel.
-- Design review row C27: after an output error kill, the next job in the same
-  slot writes only its last beats, into the killed job's buffer, and
-  completes OK (`make top T=output_error_first`, a known failure).
+- Design review row C27: a job killed while one of its code blocks is loaded
+  into the decoder input leaves a drop mark for its slot there, and the next
+  job admitted into that slot loses its first code block and gets no
+  completion (`make top T=output_error_first`, a known failure). `mh_crc`
+  now continues a job only with beats of the job open in its slot and
+  asserts that every beat and burst lies inside its own job's output, so no
+  byte is written outside a job's output.
 - The concurrent forms of the formal wrappers (`make -C dv/formal sim lint`)
   are not part of CI, and the kill rule's concurrent form is not built by
   them.
