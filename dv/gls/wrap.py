@@ -11,6 +11,11 @@ line:
   bits <name> <width>        a register of width bits
   onehot <name> <states>     a state register, reset to state 0, that synthesis recoded one-hot
   port <name> <instance.port>  a net read from the output of a module that synthesis kept
+  struct <name> <width> <type>  a packed array of a packed structure declared in the unit's RTL
+
+A structure probe takes the typedef of <type> from the unit's RTL, with the module's local
+parameters declared before it, and gives the register that type, so that a test can read its
+fields. It needs the unit's RTL.
 
 Synthesis numbers the one-hot bits in its own order, so such a register reads as 0 in its reset
 state and as 1 in every other state, which is all that a comparison with the reset state needs.
@@ -74,16 +79,49 @@ def rtl_header(path, unit):
     return imports, params
 
 
-def probe_lines(spec, text):
+def rtl_struct(path, unit, type_name):
+    """Typedef of a packed structure of the unit's RTL and the local parameters declared before it."""
+    if not path:
+        sys.exit(f"wrap: the structure {type_name} needs the unit's RTL")
+    text = re.sub(r"//[^\n]*", "", open(path).read())
+    head = re.search(rf"^module {re.escape(unit)}\b", text, re.M)
+    found = re.search(r"typedef\s+struct\s+packed\s*\{[^{}]*\}\s*" + re.escape(type_name) + r"\s*;",
+                      text[head.end():] if head else "")
+    if not found:
+        sys.exit(f"wrap: no packed structure {type_name} in {path}")
+    before = text[head.end():head.end() + found.start()]
+    params = [" ".join(line.split()) for line in re.findall(r"^\s*localparam\b[^;]*;", before, re.M)]
+    return params + [" ".join(found.group(0).split())]
+
+
+def probe_lines(spec, text, rtl=None, unit=None):
     lines = []
+    declared = set()
     for number, raw in enumerate(spec.splitlines(), 1):
         fields = raw.split()
         if not fields or fields[0].startswith("#"):
             continue
-        if len(fields) != 3 or fields[0] not in ("bits", "onehot", "port"):
+        known = fields[0] in ("bits", "onehot", "port") and len(fields) == 3
+        if not (known or (fields[0] == "struct" and len(fields) == 4)):
             sys.exit(f"wrap: probe line {number} not understood: {raw}")
         if fields[0] == "port":
             lines += port_lines(fields[1], fields[2], text)
+            continue
+        if fields[0] == "struct":
+            name, count, type_name = fields[1], int(fields[2]), fields[3]
+            for line in rtl_struct(rtl, unit, type_name):
+                if line not in declared:
+                    declared.add(line)
+                    lines.append(f"  {line}")
+            nets = [flop_output(text, name, i) for i in range(count)]
+            lines.append(f"  logic [{count - 1}:0] {name}_bits;")
+            lines += [f"  assign {name}_bits[{i}] = gate.{net};" for i, net in enumerate(nets)]
+            lines.append(f"  {type_name} [{count} / $bits({type_name}) - 1:0] {name};")
+            lines.append(f"  assign {name} = {name}_bits;")
+            lines.append("  initial begin")
+            lines.append(f"    if ({count} % $bits({type_name}) != 0) $fatal(1, \"{name}: {count} bits are no "
+                         f"whole number of {type_name}\");")
+            lines.append("  end")
             continue
         kind, name, count = fields[0], fields[1], int(fields[2])
         scope, _, leaf = name.rpartition(".")
@@ -141,7 +179,7 @@ def main():
         lines += ["  initial begin",
                   f"    if ({name} != ({value})) $fatal(1, \"{unit}: the netlist holds {name} = {value}\");",
                   "  end"]
-    lines += probe_lines(spec, text)
+    lines += probe_lines(spec, text, sys.argv[6] if len(sys.argv) > 6 else None, unit)
     lines += ["", "endmodule", ""]
     with open(netlist_out, "w") as out:
         out.write(renamed)
