@@ -252,9 +252,9 @@ and not every unit has a routed layout.
   mh_tdec (memory of the shared machine, the size of their builds), and the
   unit tests of mh_enc, mh_idft and mh_tdec do not run on their netlists,
   because their testbenches read internal signals that the netlists do not
-  have. The unit testbench of mh_crc draws from the simulator's shared random
-  generator in several processes, so its netlist run differs from the RTL run
-  in cycle numbers. Netlist builds use `-O0` to stay within
+  have. The unit testbenches of mh_crc and mh_ctl draw from the simulator's
+  shared random generator in several processes, so their netlist runs differ
+  from the RTL runs in cycle numbers. Netlist builds use `-O0` to stay within
   memory, so netlist runs are slow. The unit testbenches use constructs that
   Icarus Verilog 13 rejects, so the unit test runs on the netlist in
   Verilator, and only the reset check from unknown state runs in Icarus. The
