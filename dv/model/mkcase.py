@@ -69,6 +69,9 @@ class CarrierPlan:
         self.muted = False
         self.lost_markers = set()
         self.toff = 0
+        self.cp_long = 160
+        self.cp_short = 144
+        self.enabled = True
 
     def subframe_number(self, index):
         return (self.first_subframe + index) % 1024
@@ -99,11 +102,13 @@ class CaseBuilder:
 
     # stimulus
 
-    def add_carrier(self, carrier, first_subframe, num_subframes, channel):
+    def add_carrier(self, carrier, first_subframe, num_subframes, channel, enabled=True):
+        """A carrier that streams; one left disabled streams with CAR_CTRL at its reset value."""
         self.carriers[carrier] = CarrierPlan(first_subframe, num_subframes, channel)
-        enabled = list(self.config.enabled_carriers)
-        enabled[carrier] = True
-        self.config.enabled_carriers = tuple(enabled)
+        self.carriers[carrier].enabled = enabled
+        enabled_carriers = list(self.config.enabled_carriers)
+        enabled_carriers[carrier] = enabled
+        self.config.enabled_carriers = tuple(enabled_carriers)
 
     def post(self, desc, after_cpl=0, after_sf=0, stream_index=0):
         desc.tag = len(self.entries)
@@ -164,7 +169,8 @@ class CaseBuilder:
 
     def render(self):
         for plan in self.carriers.values():
-            body = np.concatenate([grid.time_signal() for grid in plan.grids])
+            body = np.concatenate([grid.time_signal(plan.cp_long, plan.cp_short)
+                                   for grid in plan.grids])
             signal = np.concatenate([body, np.zeros(TRAIL_SAMPLES, dtype=complex)])
             plan.i, plan.q = air.quantize(plan.channel.apply(signal))
 
@@ -203,7 +209,8 @@ class CaseBuilder:
         if plan.muted:
             i, q = np.zeros_like(i), np.zeros_like(q)
         return air.receive_grid(i, q, entry.stream_index, toff=plan.toff,
-                                nco_freq=plan.channel.nco_freq())
+                                nco_freq=plan.channel.nco_freq(), cp_long=plan.cp_long,
+                                cp_short=plan.cp_short)
 
     def receive(self, entry):
         desc = entry.desc
@@ -395,11 +402,12 @@ class CaseBuilder:
         write("HARQ_SIZE", 0, self.config.harq_size)
         for carrier in sorted(self.carriers):
             plan = self.carriers[carrier]
-            write("CAR_CP", carrier, (144 << 16) | 160)
+            write("CAR_CP", carrier, (plan.cp_short << 16) | plan.cp_long)
             write("CAR_TOFF", carrier, plan.toff & 0x7FF)
             write("CAR_NCO", carrier, plan.channel.nco_freq())
             write("CAR_GAP", carrier, 0x100)
-            write("CAR_CTRL", carrier, 1)
+            if plan.enabled:
+                write("CAR_CTRL", carrier, 1)
         return lines
 
     def write(self, folder):

@@ -30,6 +30,15 @@ DESC_RING = 32
 CPL_RING = 8
 OP_ILLEGAL_VALUES = (0, 3, 7, 15)
 
+# wide draws: the whole process space and register ranges that the plain seeds keep fixed
+ALL_PROCESSES = 2048
+WIDE_HARQ_BASE_MAX = 0xE000000000
+WIDE_BACKPRESSURE = [0, 30, 50, 70, 90]
+WIDE_ITERATIONS = [3, 4, 5, 6, 8, 10, 12, 15]
+WIDE_CP_STEPS = (-20, 58)
+WIDE_CARRIER_COUNTS = ([1, 2, 3, 4], [0.15, 0.2, 0.25, 0.4])
+WIDE_LARGE_TB = (6200, 48000)
+
 # logical time is counted in carrier-0 markers; subframe s is received between s + 1 and s + 2
 EARLIEST_DONE = 2.0
 LATEST_DONE = 2.0 + LOAD + 0.05
@@ -102,10 +111,11 @@ def systematic_share(k, covered):
 
 
 class Planner:
-    def __init__(self, name, seed, encode=False):
+    def __init__(self, name, seed, encode=False, wide=False):
         self.name = name
         self.seed = seed
         self.encode = encode
+        self.wide = wide
         self.rng = np.random.default_rng(zlib.crc32(("%s/%d" % (name, seed)).encode()))
         self.b = mkcase.CaseBuilder(name, seed)
         config = self.b.config
@@ -120,23 +130,80 @@ class Planner:
         self.abort = None
         self.read_errors = []
         self.write_errors = []
+        self.process_count = PROCESSES
+        self.carriers_on = [0, 1, 2, 3]
+        if wide:
+            self.wide_config()
 
-        # carriers: own subframe numbers, offset, delay and SNR
+        # carriers: own subframe numbers, offset, delay and SNR; every carrier streams, and
+        # carrier 0 also paces the case by its markers when it is left disabled
         for carrier in range(4):
             first = int(self.rng.choice([int(self.rng.integers(0, 1024)), 1022]))
+            toff = 0
+            if wide and self.rng.random() < 0.5:
+                toff = int(self.rng.integers(1, 1024))
             channel = mkcase.default_channel(seed * 7 + carrier,
                                              snr_db=float(self.rng.uniform(30.0, 34.0)),
                                              cfo_hz=float(self.rng.uniform(-2000.0, 2000.0)),
-                                             delay=int(self.rng.integers(0, 6)))
-            self.b.add_carrier(carrier, first, STREAM_SUBFRAMES, channel)
+                                             delay=toff + int(self.rng.integers(0, 6)))
+            self.b.add_carrier(carrier, first, STREAM_SUBFRAMES, channel,
+                               enabled=carrier in self.carriers_on)
+            plan = self.b.carriers[carrier]
+            plan.toff = toff
+            if wide and self.rng.random() < 0.5:
+                # 2*CP_LONG + 12*CP_SHORT stays 2,048, and CP_LONG covers the delay spread
+                step = int(self.rng.integers(WIDE_CP_STEPS[0], WIDE_CP_STEPS[1] + 1))
+                plan.cp_long = 160 + 6 * step
+                plan.cp_short = 144 - step
             for s in range(STREAM_SUBFRAMES):
                 self.free_rb[(carrier, s)] = [(0, 100)]
         self.b.params["SAMPLE_PERIOD"] = SAMPLE_PERIOD
-        self.b.params["BACKPRESSURE"] = int(self.rng.choice([30, 50] if encode else [0, 10, 30, 50]))
+        if wide:
+            backpressure = self.rng.choice(WIDE_BACKPRESSURE)
+        else:
+            backpressure = self.rng.choice([30, 50] if encode else [0, 10, 30, 50])
+        self.b.params["BACKPRESSURE"] = int(backpressure)
         # every burst draws its latency from this range
         low = int(self.rng.choice([40, 80, 120]))
         self.b.params["DRAM_LATENCY"] = low
         self.b.params["DRAM_LATENCY_MAX"] = low + int(self.rng.choice([60, 180, 260]))
+
+    def wide_config(self):
+        """Process numbers over the whole table, and the HARQ window, stride and decoder
+        settings drawn from their register ranges."""
+        config = self.b.config
+        config.iterations = int(self.rng.choice(WIDE_ITERATIONS))
+        config.ext_scale_eighths = int(self.rng.integers(4, 9))
+        config.early_stop = bool(self.rng.random() < 0.7)
+        config.harq_stride = HARQ_BLOCKS * rx.CB_BYTES + 512 * int(self.rng.integers(0, 8))
+        if self.rng.random() < 0.5:
+            self.process_count = ALL_PROCESSES
+        else:
+            self.process_count = int(self.rng.integers(PROCESSES, ALL_PROCESSES))
+        config.harq_size = self.process_count * config.harq_stride
+        span = config.harq_size // 512
+        config.harq_base = 512 * int(self.rng.integers(1 << 23, WIDE_HARQ_BASE_MAX // 512 - span))
+
+        # the 64 process numbers of the plan go to distinct numbers of the window, with the last
+        # one of the window among them in at least half of the seeds
+        numbers = self.rng.choice(self.process_count, PROCESSES, replace=False)
+        if self.process_count - 1 not in numbers and self.rng.random() < 0.5:
+            numbers[int(self.rng.integers(0, PROCESSES))] = self.process_count - 1
+        self.process_map = [int(number) for number in numbers]
+
+        count = int(self.rng.choice(WIDE_CARRIER_COUNTS[0], p=WIDE_CARRIER_COUNTS[1]))
+        self.carriers_on = sorted(int(c) for c in self.rng.choice(4, count, replace=False))
+
+    def pick_carrier(self):
+        if self.wide:
+            return int(self.rng.choice(self.carriers_on))
+        return int(self.rng.integers(0, 4))
+
+    def map_processes(self):
+        for job in self.jobs:
+            if job.desc.harq_proc < PROCESSES:
+                job.desc.harq_proc = self.process_map[job.desc.harq_proc]
+        self.actions = [(at, command, self.process_map[proc]) for at, command, proc in self.actions]
 
     # resources
 
@@ -197,9 +264,11 @@ class Planner:
                 continue
             if rate_class == "fail" and (min(rates) < FAIL_RATE or min(systematic) < 0.5):
                 continue
-            iterations = self.b.config.iterations if rate_class == "fail" else 2
+            full = rate_class == "fail" or not self.b.config.early_stop
+            iterations = self.b.config.iterations if full else 2
             cost = front_end_cost(num_rb, qm) + decode_cost(seg, iterations)
             carriers = [carrier] if carrier is not None else list(self.rng.permutation(4))
+            carriers = [c for c in carriers if c in self.carriers_on]
             for c in carriers:
                 if self.cost[stream] + cost > LOAD * SUBFRAME_CYCLES:
                     break
@@ -228,6 +297,9 @@ class Planner:
         return self.add(job)
 
     def tb_size(self, low=40, high=4000):
+        if self.wide and low == 40:
+            # down to K = 40, with filler bits below a 16-bit TB
+            low = 8
         bits = int(np.exp(self.rng.uniform(np.log(low), np.log(high))))
         return max(8, bits // 8 * 8)
 
@@ -278,7 +350,7 @@ class Planner:
         first_class = "pass" if self.rng.random() < 0.8 or kind == "large" else "fail"
         tb_size = self.tb_size() if first_class == "pass" else self.tb_size(400, 2500)
         if kind == "large":
-            tb_size = self.tb_size(6200, 20000)
+            tb_size = self.tb_size(*(WIDE_LARGE_TB if self.wide else (6200, 20000)))
         first = self.decode_job(proc, ndi, tb_size, first_stream, first_class)
         if first is None:
             return
@@ -333,7 +405,7 @@ class Planner:
         stream = int(self.rng.integers(1, STREAM_SUBFRAMES - 3 + 1))
         proc = self.spare.pop()
         num_rb = int(self.rng.choice(LEGAL_M[:12]))
-        carrier = int(self.rng.integers(0, 4))
+        carrier = self.pick_carrier()
         start = self.allocate(carrier, stream, num_rb)
         if start is None:
             return
@@ -348,13 +420,18 @@ class Planner:
             return
         proc = self.spare.pop()
         stream = int(self.rng.integers(1, STREAM_SUBFRAMES))
-        carrier = int(self.rng.integers(0, 4))
+        carrier = self.pick_carrier()
         fields = dict(carrier=carrier, harq_proc=proc, num_rb=4, rb_start=10, zc_root=7,
                       tb_size=256)
-        reason = str(self.rng.choice(["opcode", "allocation", "allocation", "reference signal",
-                                      "reference signal", "tb size", "too many code blocks",
-                                      "repetition", "alignment", "harq region",
-                                      "harq region"]))
+        reasons = ["opcode", "allocation", "allocation", "reference signal", "reference signal",
+                   "tb size", "too many code blocks", "repetition", "alignment", "harq region",
+                   "harq region"]
+        off = [c for c in range(4) if c not in self.carriers_on]
+        if off:
+            reasons.append("carrier disabled")
+        reason = str(self.rng.choice(reasons))
+        if reason == "carrier disabled":
+            fields["carrier"] = int(self.rng.choice(off))
         if reason == "opcode":
             fields["opcode"] = int(self.rng.choice(OP_ILLEGAL_VALUES))
         elif reason == "allocation":
@@ -380,8 +457,9 @@ class Planner:
         elif reason == "alignment":
             fields["out_addr"] = mkcase.OUT_BASE + 0x10 * int(self.rng.integers(1, 2))
         elif reason == "harq region":
-            if self.rng.random() < 0.5:
-                fields["harq_proc"] = PROCESSES + int(self.rng.integers(0, 1900))
+            if self.rng.random() < 0.5 and self.process_count < ALL_PROCESSES:
+                fields["harq_proc"] = self.process_count + int(self.rng.integers(
+                    0, min(1900, ALL_PROCESSES - self.process_count)))
             else:
                 fields.update(tb_size=60000, num_rb=100, rb_start=0, modulation=2)
         desc = rx.Descriptor(**fields)
@@ -424,7 +502,7 @@ class Planner:
     def plan_abort(self):
         """Carrier abort early in a subframe, while the jobs of the subframe before last run."""
         marker = int(self.rng.integers(3, STREAM_SUBFRAMES))
-        carrier = int(self.rng.integers(0, 4))
+        carrier = self.pick_carrier()
 
         # prefer a carrier with jobs of its own in flight
         running = [job.carrier for job in self.jobs if job.kind == "decode" and job.dep is None
@@ -500,6 +578,9 @@ class Planner:
         if self.rng.random() < 0.5:
             self.plan_abort()
             self.apply_abort()
+
+        if self.wide:
+            self.map_processes()
 
         # jobs whose predecessor was dropped go too
         names = set(id(job) for job in self.jobs)
@@ -726,10 +807,10 @@ def fixed_point_passes(desc, result, config):
     return coding.crc_ok(coding.payload_of_blocks(blocks, seg), tables.crc_poly_a())
 
 
-def make_case(name, seed, encode=False):
+def make_case(name, seed, encode=False, wide=False):
     note = ""
     for attempt in range(8):
-        planner = Planner(name, seed * 1000 + attempt if attempt else seed, encode)
+        planner = Planner(name, seed * 1000 + attempt if attempt else seed, encode, wide)
         try:
             planner.plan()
             planner.build()
@@ -755,7 +836,7 @@ def write_case(planner, folder):
 
 
 def write_named(name, folder):
-    """random_<seed>, random_enc_<seed> and the directed encode cases."""
+    """random_<seed>, random_enc_<seed>, random_wide_<seed> and the directed encode cases."""
     parts = name.split("_")
     try:
         seed = int(parts[-1])
@@ -765,6 +846,8 @@ def write_named(name, folder):
         write_case(make_case(name, seed), folder)
     elif seed is not None and parts[:-1] == ["random", "enc"]:
         write_case(make_case(name, seed, encode=True), folder)
+    elif seed is not None and parts[:-1] == ["random", "wide"]:
+        write_case(make_case(name, seed, wide=True), folder)
     else:
         import enccase
         enccase.write_named(name, folder)

@@ -105,7 +105,9 @@ top_selftest: $(TOP_BIN)
 # further seeds of the random traffic, outside CI, side by side with make -j: make seeds SEEDS="7 8"
 SEEDS ?= 7 8 9 10 11 12
 ENC_SEEDS ?= 3 4
-SEED_TESTS = $(addprefix random_,$(SEEDS)) $(addprefix random_enc_,$(ENC_SEEDS))
+WIDE_SEEDS ?= 1 2
+SEED_TESTS = $(addprefix random_,$(SEEDS)) $(addprefix random_enc_,$(ENC_SEEDS)) \
+  $(addprefix random_wide_,$(WIDE_SEEDS))
 
 .PHONY: seeds
 
