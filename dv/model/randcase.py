@@ -38,6 +38,8 @@ WIDE_ITERATIONS = [3, 4, 5, 6, 8, 10, 12, 15]
 WIDE_CP_STEPS = (-20, 58)
 WIDE_CARRIER_COUNTS = ([1, 2, 3, 4], [0.15, 0.2, 0.25, 0.4])
 WIDE_LARGE_TB = (6200, 48000)
+WIDE_DESC_LOG2 = (5, 12)
+WIDE_CPL_LOG2 = (1, 12)
 
 # logical time is counted in carrier-0 markers; subframe s is received between s + 1 and s + 2
 EARLIEST_DONE = 2.0
@@ -132,6 +134,8 @@ class Planner:
         self.write_errors = []
         self.process_count = PROCESSES
         self.carriers_on = [0, 1, 2, 3]
+        self.desc_ring = DESC_RING
+        self.cpl_ring = CPL_RING
         if wide:
             self.wide_config()
 
@@ -193,6 +197,14 @@ class Planner:
 
         count = int(self.rng.choice(WIDE_CARRIER_COUNTS[0], p=WIDE_CARRIER_COUNTS[1]))
         self.carriers_on = sorted(int(c) for c in self.rng.choice(4, count, replace=False))
+
+        # a descriptor ring below 32 entries would hold posts back behind completions
+        desc_log2 = int(self.rng.integers(WIDE_DESC_LOG2[0], WIDE_DESC_LOG2[1] + 1))
+        cpl_log2 = int(self.rng.integers(WIDE_CPL_LOG2[0], WIDE_CPL_LOG2[1] + 1))
+        self.b.params["DESC_LOG2"] = desc_log2
+        self.b.params["CPL_LOG2"] = cpl_log2
+        self.desc_ring = 1 << desc_log2
+        self.cpl_ring = 1 << cpl_log2
 
     def pick_carrier(self):
         if self.wide:
@@ -589,7 +601,7 @@ class Planner:
         for line, job in enumerate(self.jobs):
             job.line = line
         for job in self.jobs:
-            if job.kind == "desc_error" and job.line >= DESC_RING:
+            if job.kind == "desc_error" and job.line >= self.desc_ring:
                 job.kind = "dropped"
         self.jobs = [job for job in self.jobs if job.kind != "dropped"]
         for line, job in enumerate(self.jobs):
@@ -625,7 +637,7 @@ class Planner:
         for job in self.jobs:
             desc = job.desc
             if job.kind == "desc_error":
-                self.read_errors.append((DESC_BASE + 32 * (job.line % DESC_RING), 1))
+                self.read_errors.append((DESC_BASE + 32 * (job.line % self.desc_ring), 1))
             if job.end == "output_error":
                 self.write_errors.append((desc.out_addr, 1))
             if job.end == "input_error":
@@ -636,7 +648,7 @@ class Planner:
             if job.write_error_cb is not None:
                 self.write_errors.append((rx.harq_address(b.config, desc.harq_proc,
                                                           job.write_error_cb), 1))
-        slot = int(self.rng.integers(0, CPL_RING))
+        slot = int(self.rng.integers(0, self.cpl_ring))
         if self.rng.random() < 0.7:
             self.write_errors.append((CPL_BASE + 32 * slot, int(self.rng.choice([1, 2, 5]))))
 
