@@ -782,6 +782,9 @@ class Planner:
             raise Replan("descriptor %d fails combined" % job.line)
         out_bytes = desc.tb_size // 8 if ok else 0
         entry.out = coding.bits_to_bytes(result.tb_bits) if out_bytes else b""
+        if not b.config.early_stop and result.iterations == b.config.iterations:
+            # without early stop MAX_ITER is the cap
+            b.checks.append("iter %d %d" % (b.entries.index(entry), result.iterations))
         entry.expect = (result.status, entry.flags_mask, result.flags & entry.flags_mask,
                         result.num_cb, result.cb_crc_ok, out_bytes)
         entry.decoded = True
