@@ -231,9 +231,10 @@ class CaseBuilder:
                                                    tolerance, int(round(timing)), 2))
 
     def complete(self, entry, compare_output=True, fetch_error=False, write_error=False,
-                 exact_iterations=False):
-        """Decode an admitted job; fetch_error drops the stored values as a failed HARQ read,
-        write_error fails its write-back, and exact_iterations checks MAX_ITER."""
+                 exact_iterations=False, fetch_block=0):
+        """Decode an admitted job; fetch_error drops the stored values from code block
+        fetch_block on as a failed HARQ read, write_error fails its write-back, and
+        exact_iterations checks MAX_ITER."""
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
@@ -245,12 +246,17 @@ class CaseBuilder:
             if mode != "RETX":
                 raise AssertionError("%s: only a RETX job fetches" % self.name)
 
-            # the failed read is on code block 0, so nothing was combined and RETX is clear
-            mode = "NEW"
-            flags = (flags & ~rx.RETX) | rx.FETCH_ERROR
+            # a failed read on code block 0 leaves nothing combined, so RETX is clear
+            flags |= rx.FETCH_ERROR
+            if fetch_block == 0:
+                mode = "NEW"
+                flags &= ~rx.RETX
         stored = None
         if mode == "RETX":
-            stored = self.table.entries[desc.harq_proc].buffers
+            stored = list(self.table.entries[desc.harq_proc].buffers)
+            if fetch_error:
+                for block in range(fetch_block, len(stored)):
+                    stored[block] = np.zeros_like(stored[block])
         if write_error:
             if mode not in ("NEW", "RETX"):
                 raise AssertionError("%s: only a NEW or RETX job writes back" % self.name)
@@ -1071,6 +1077,41 @@ def case_fetch_error(seed, fault=True):
                    " HARQ read of code block 0 at %x answers SLVERR once, so it completes OK"
                    " with FETCH_ERROR, decoded from its own transmission, and with RETX"
                    " clear because its one code block was not combined" % address)
+    return b
+
+
+def case_fetch_error_stalled(seed):
+    b = CaseBuilder("fetch_error_stalled", seed)
+    b.add_carrier(0, 120, 3, default_channel(seed, snr_db=32.0))
+    first = decode_job(b, stream_index=1, tb_size=7248, num_rb=8, rb_start=10, modulation=1,
+                       proc=51, ndi=1, root=23, n_cs=4, seed_idx=5)
+    retx = decode_job(b, stream_index=2, tb_size=7248, num_rb=36, rb_start=40, modulation=3,
+                      rv=2, proc=51, ndi=1, root=211, n_cs=2, seed_idx=5, after_cpl=1)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    if b.complete(first).status != rx.CRC_FAIL:
+        raise AssertionError("fetch_error_stalled: the first transmission must fail")
+    b.admit(retx)
+    if retx.mode != "RETX":
+        raise AssertionError("fetch_error_stalled: the retransmission must fetch")
+    result = b.complete(retx, fetch_error=True, fetch_block=1)
+    if result.status != rx.OK:
+        raise AssertionError("fetch_error_stalled: the retransmission must pass")
+    b.check_status = True
+    address = rx.harq_address(b.config, 51, 1)
+    b.params["ERR_READ_ADDR"] = "%x" % address
+    b.params["BACKPRESSURE"] = 90
+    b.params["DRAM_LATENCY"] = 40
+    b.params["DRAM_LATENCY_MAX"] = 100
+    b.notes.append("process 51, NDI 1, TB 7248 bits in two code blocks: rv 0 at 16QAM M 8"
+                   " fails and leaves the process VALID; the retransmission at 256QAM M 36 rv 2"
+                   " combines code block 0, and the first HARQ read of code block 1 at %x"
+                   " answers SLVERR while the memory holds AR ready low in 90 %% of cycles;"
+                   " the job completes OK with RETX and FETCH_ERROR, code block 1 decoded"
+                   " from its own transmission" % address)
     return b
 
 
@@ -1968,6 +2009,7 @@ CASES = {
     "muted": case_muted,
     "lost_marker": case_lost_marker,
     "fetch_error": case_fetch_error,
+    "fetch_error_stalled": case_fetch_error_stalled,
     "cpl_write_error": case_cpl_write_error,
     "multi_job_subframe": case_multi_job_subframe,
     "qam256_m75": case_qam256_m75,
