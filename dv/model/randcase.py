@@ -119,6 +119,7 @@ class Planner:
         self.encode = encode
         self.wide = wide
         self.rng = np.random.default_rng(zlib.crc32(("%s/%d" % (name, seed)).encode()))
+        self.error_rng = np.random.default_rng(zlib.crc32(("errors/%s/%d" % (name, seed)).encode()))
         self.b = mkcase.CaseBuilder(name, seed)
         config = self.b.config
         config.harq_stride = HARQ_BLOCKS * rx.CB_BYTES
@@ -636,18 +637,24 @@ class Planner:
         # errors at fixed addresses, each answering the first burst that covers it
         for job in self.jobs:
             desc = job.desc
+            sizes = coding.segment(desc.tb_size, desc.qm, desc.num_rb).sizes
             if job.kind == "desc_error":
                 self.read_errors.append((DESC_BASE + 32 * (job.line % self.desc_ring), 1))
             if job.end == "output_error":
-                self.write_errors.append((desc.out_addr, 1))
+                beats = -(-desc.tb_size // 256)
+                self.write_errors.append((desc.out_addr + self.error_offset(beats), 1))
             if job.end == "input_error":
                 self.read_errors.append((desc.in_addr, 1))
             if job.fetch_error_cb is not None:
+                beats = -(-(sizes[job.fetch_error_cb] + 4) // 14)
                 self.read_errors.append((rx.harq_address(b.config, desc.harq_proc,
-                                                         job.fetch_error_cb), 1))
+                                                         job.fetch_error_cb)
+                                         + self.error_offset(beats), 1))
             if job.write_error_cb is not None:
+                beats = -(-(sizes[job.write_error_cb] + 4) // 14)
                 self.write_errors.append((rx.harq_address(b.config, desc.harq_proc,
-                                                          job.write_error_cb), 1))
+                                                          job.write_error_cb)
+                                          + self.error_offset(beats), 1))
         slot = int(self.rng.integers(0, self.cpl_ring))
         if self.rng.random() < 0.7:
             self.write_errors.append((CPL_BASE + 32 * slot, int(self.rng.choice([1, 2, 5]))))
@@ -656,6 +663,14 @@ class Planner:
         b.error_lines = (["ERR_READ_ADDR %x %d" % pair for pair in self.read_errors]
                          + ["ERR_WRITE_ADDR %x %d" % pair for pair in self.write_errors])
         return b
+
+    def error_offset(self, beats):
+        """Byte offset of an injected error in an area of that many beats: the first beat, or
+        in the wide family any beat, so that the error can meet a later burst. The offsets
+        have their own generator and leave the other draws of a seed as they were."""
+        if not self.wide:
+            return 0
+        return 32 * int(self.error_rng.integers(0, beats))
 
     # model, in the order of events on each process
 
