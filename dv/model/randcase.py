@@ -113,13 +113,18 @@ def systematic_share(k, covered):
 
 
 class Planner:
-    def __init__(self, name, seed, encode=False, wide=False):
+    def __init__(self, name, seed, encode=False, wide=False, any_beat=False):
         self.name = name
         self.seed = seed
         self.encode = encode
         self.wide = wide
-        self.rng = np.random.default_rng(zlib.crc32(("%s/%d" % (name, seed)).encode()))
-        self.error_rng = np.random.default_rng(zlib.crc32(("errors/%s/%d" % (name, seed)).encode()))
+        self.any_beat = any_beat
+
+        # random_wide_mid_<seed> plans as random_wide_<seed> does and moves only its errors
+        plan_name = name.replace("_mid_", "_")
+        self.rng = np.random.default_rng(zlib.crc32(("%s/%d" % (plan_name, seed)).encode()))
+        self.error_rng = np.random.default_rng(
+            zlib.crc32(("errors/%s/%d" % (plan_name, seed)).encode()))
         self.b = mkcase.CaseBuilder(name, seed)
         config = self.b.config
         config.harq_stride = HARQ_BLOCKS * rx.CB_BYTES
@@ -666,9 +671,9 @@ class Planner:
 
     def error_offset(self, beats):
         """Byte offset of an injected error in an area of that many beats: the first beat, or
-        in the wide family any beat, so that the error can meet a later burst. The offsets
-        have their own generator and leave the other draws of a seed as they were."""
-        if not self.wide:
+        with any_beat any beat, so that the error can meet a later burst. The offsets have
+        their own generator and leave the other draws of a seed as they were."""
+        if not self.any_beat:
             return 0
         return 32 * int(self.error_rng.integers(0, beats))
 
@@ -837,10 +842,11 @@ def fixed_point_passes(desc, result, config):
     return coding.crc_ok(coding.payload_of_blocks(blocks, seg), tables.crc_poly_a())
 
 
-def make_case(name, seed, encode=False, wide=False):
+def make_case(name, seed, encode=False, wide=False, any_beat=False):
     note = ""
     for attempt in range(8):
-        planner = Planner(name, seed * 1000 + attempt if attempt else seed, encode, wide)
+        planner = Planner(name, seed * 1000 + attempt if attempt else seed, encode, wide,
+                          any_beat)
         try:
             planner.plan()
             planner.build()
@@ -866,7 +872,8 @@ def write_case(planner, folder):
 
 
 def write_named(name, folder):
-    """random_<seed>, random_enc_<seed>, random_wide_<seed> and the directed encode cases."""
+    """random_<seed>, random_enc_<seed>, random_wide_<seed>, random_wide_mid_<seed> and the
+    directed encode cases."""
     parts = name.split("_")
     try:
         seed = int(parts[-1])
@@ -878,6 +885,8 @@ def write_named(name, folder):
         write_case(make_case(name, seed, encode=True), folder)
     elif seed is not None and parts[:-1] == ["random", "wide"]:
         write_case(make_case(name, seed, wide=True), folder)
+    elif seed is not None and parts[:-1] == ["random", "wide", "mid"]:
+        write_case(make_case(name, seed, wide=True, any_beat=True), folder)
     else:
         import enccase
         enccase.write_named(name, folder)
