@@ -106,8 +106,9 @@ top_selftest: $(TOP_BIN)
 SEEDS ?= 7 8 9 10 11 12
 ENC_SEEDS ?= 3 4
 WIDE_SEEDS ?= 1 2
+WIDE_MID_SEEDS ?= 1 2
 SEED_TESTS = $(addprefix random_,$(SEEDS)) $(addprefix random_enc_,$(ENC_SEEDS)) \
-  $(addprefix random_wide_,$(WIDE_SEEDS))
+  $(addprefix random_wide_,$(WIDE_SEEDS)) $(addprefix random_wide_mid_,$(WIDE_MID_SEEDS))
 
 .PHONY: seeds
 
