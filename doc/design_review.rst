@@ -288,7 +288,7 @@ names the test or run that covers each case, or says that none does yet.
      - The busy bit is taken from the block's slot that the kill check also uses.
      - no test observes the cycle; found by a monitor of the kill cases of the top level (``make top T=abort_writeback`` and six others); ``make unit T=tdec``, ``T=tdec_seq`` and the kill cases ran after the fix
    * - C26
-     - A retransmission of two code blocks whose HARQ read of the first beat of code block 1 is answered with SLVERR, while the memory holds AR ready low in 90 % of cycles: the HARQ read engine does not hold a read request that the interconnect has not yet taken, and the assertions ``a_ar_hold`` of ``mh_harq_fetch`` and of bus requester 1 in ``mh_bdm`` fire. The proof of mh_bus assumes that every requester holds its request. No fault was seen at the master port, and with the run continued past the assertions the completions and output match the model.
+     - A retransmission whose HARQ read of the first burst of a code block is answered with SLVERR while later reads of that block still wait for AR ready, the memory holding ready low in 90 % of cycles: the HARQ read engine does not hold a read request that the interconnect has not yet taken, and the assertions ``a_ar_hold`` of ``mh_harq_fetch`` and of bus requester 1 in ``mh_bdm`` fire. Blocks of 15 or more bursts (``K`` 3,136 and 6,144, and code block 1 of a two-block job) were seen to fail. The proof of mh_bus assumes that every requester holds its request. No fault was seen at the master port, and with the run continued past the assertions the completions and output match the model.
      - serious
-     - None yet. The case is in the known-issues list.
-     - ``make top T=fetch_error_stalled`` and ``make top T=random_wide_5`` (both fail at the assertion); ``fetch_error_stalled`` passes at 50 % backpressure, and ``random_wide_mid_5``, the same plan with the error on a later beat of the block, passes
+     - None yet. The cases are in the known-issues list.
+     - ``make top T=fetch_error_stalled``, ``T=random_wide_5`` and ``T=random_wide_16`` (all fail at the assertion); ``fetch_error_stalled`` passes at 50 % backpressure, ``fetch_error`` (5 bursts) passes at 90 % and 95 %, and ``random_wide_mid_5``, the plan of ``random_wide_5`` with the error on a later beat of the block, passes

@@ -231,10 +231,9 @@ class CaseBuilder:
                                                    tolerance, int(round(timing)), 2))
 
     def complete(self, entry, compare_output=True, fetch_error=False, write_error=False,
-                 exact_iterations=False, fetch_block=0):
-        """Decode an admitted job; fetch_error drops the stored values from code block
-        fetch_block on as a failed HARQ read, write_error fails its write-back, and
-        exact_iterations checks MAX_ITER."""
+                 exact_iterations=False):
+        """Decode an admitted job; fetch_error drops the stored values as a failed HARQ read,
+        write_error fails its write-back, and exact_iterations checks MAX_ITER."""
         desc = entry.desc
         if entry.mode is None:
             raise AssertionError("%s: descriptor with tag %d was not admitted" % (self.name, desc.tag))
@@ -246,17 +245,12 @@ class CaseBuilder:
             if mode != "RETX":
                 raise AssertionError("%s: only a RETX job fetches" % self.name)
 
-            # a failed read on code block 0 leaves nothing combined, so RETX is clear
-            flags |= rx.FETCH_ERROR
-            if fetch_block == 0:
-                mode = "NEW"
-                flags &= ~rx.RETX
+            # the failed read is on code block 0, so nothing was combined and RETX is clear
+            mode = "NEW"
+            flags = (flags & ~rx.RETX) | rx.FETCH_ERROR
         stored = None
         if mode == "RETX":
-            stored = list(self.table.entries[desc.harq_proc].buffers)
-            if fetch_error:
-                for block in range(fetch_block, len(stored)):
-                    stored[block] = np.zeros_like(stored[block])
+            stored = self.table.entries[desc.harq_proc].buffers
         if write_error:
             if mode not in ("NEW", "RETX"):
                 raise AssertionError("%s: only a NEW or RETX job writes back" % self.name)
@@ -1083,10 +1077,10 @@ def case_fetch_error(seed, fault=True):
 def case_fetch_error_stalled(seed):
     b = CaseBuilder("fetch_error_stalled", seed)
     b.add_carrier(0, 120, 3, default_channel(seed, snr_db=32.0))
-    first = decode_job(b, stream_index=1, tb_size=7248, num_rb=8, rb_start=10, modulation=1,
-                       proc=51, ndi=1, root=23, n_cs=4, seed_idx=5)
-    retx = decode_job(b, stream_index=2, tb_size=7248, num_rb=36, rb_start=40, modulation=3,
-                      rv=2, proc=51, ndi=1, root=211, n_cs=2, seed_idx=5, after_cpl=1)
+    first = decode_job(b, stream_index=1, tb_size=3080, num_rb=2, rb_start=10, modulation=2,
+                       proc=51, root=19, n_cs=4, seed_idx=5)
+    retx = decode_job(b, stream_index=2, tb_size=3080, num_rb=15, rb_start=40, modulation=1,
+                      rv=1, proc=51, root=173, n_cs=2, seed_idx=5, after_cpl=1)
     tx = b.transmit(first)
     b.transmit(retx, tx.tb_bits)
     b.render()
@@ -1097,21 +1091,20 @@ def case_fetch_error_stalled(seed):
     b.admit(retx)
     if retx.mode != "RETX":
         raise AssertionError("fetch_error_stalled: the retransmission must fetch")
-    result = b.complete(retx, fetch_error=True, fetch_block=1)
-    if result.status != rx.OK:
-        raise AssertionError("fetch_error_stalled: the retransmission must pass")
+    if b.complete(retx, fetch_error=True).status != rx.OK:
+        raise AssertionError("fetch_error_stalled: the retransmission must pass alone")
     b.check_status = True
-    address = rx.harq_address(b.config, 51, 1)
+    address = rx.harq_address(b.config, 51, 0)
     b.params["ERR_READ_ADDR"] = "%x" % address
     b.params["BACKPRESSURE"] = 90
     b.params["DRAM_LATENCY"] = 40
     b.params["DRAM_LATENCY_MAX"] = 100
-    b.notes.append("process 51, NDI 1, TB 7248 bits in two code blocks: rv 0 at 16QAM M 8"
-                   " fails and leaves the process VALID; the retransmission at 256QAM M 36 rv 2"
-                   " combines code block 0, and the first HARQ read of code block 1 at %x"
-                   " answers SLVERR while the memory holds AR ready low in 90 %% of cycles;"
-                   " the job completes OK with RETX and FETCH_ERROR, code block 1 decoded"
-                   " from its own transmission" % address)
+    b.notes.append("process 51, NDI 0, TB 3080 bits, K 3136 in 225 beats: rv 0 at 64QAM M 2"
+                   " fails and leaves the process VALID; the retransmission at 16QAM M 15 rv 1"
+                   " reads its code block with one SLVERR on the first burst at %x while the"
+                   " memory holds AR ready low in 90 %% of cycles, so later reads of the block"
+                   " wait for AR when the error returns; it completes OK with FETCH_ERROR and"
+                   " RETX clear" % address)
     return b
 
 
