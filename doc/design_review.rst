@@ -14,7 +14,8 @@ specification's register, concurrency and completion-bound sections, C22 to
 C24 from a check of every register, descriptor and completion field of the
 specification against the RTL and the register header, C25 from a monitor of
 the kill cases, C26 from a second such check before the release, and C27 from
-the top-level cases written for C26. The last column names the test or run
+the top-level cases written for C26, and C28 from random traffic with every
+setting drawn from its register range. The last column names the test or run
 that covers each case, or says that none does yet.
 
 .. list-table::
@@ -297,3 +298,8 @@ that covers each case, or says that none does yet.
      - serious
      - Found in part. The kill reaches the decoder while ``mh_harq`` is loading code block 1 of the failed job into ``mh_tdec_input``. ``mh_harq`` withdraws the block at the kill, but the decoder input keeps a drop mark for the slot until a last beat of that slot or a beat of another slot arrives, so it discards the whole of code block 0 of the next job in the slot. ``mh_crc`` then took that job's code block 1 as a continuation of the killed job and packed it with the killed job's address, beat count and TB CRC, and the TB CRC passed because the retransmission carries the same transport block. ``mh_crc`` now continues a job only with beats of the job open in the same slot and drops a beat that opens no job, so a job that has lost its first block writes nothing and reports no result. Assertions at the end of ``mh_crc`` check that every packed beat and every issued burst lies inside the output of its own job. The drop mark of the decoder input is still open, so the retransmission now gets no completion at all.
      - ``make unit T=crc`` (a job whose code block 0 never arrives, in the slot of a job of two code blocks of K = 6,144 failed on its first burst, killed after its last beat, then a whole job in that slot: 1,193 errors and bursts into the failed job's output on the RTL before the change, none after). ``make top T=output_error_first`` still fails (known issue), now with no burst outside a job's own output and the retransmission without a completion until the testbench watchdog. Run by hand on a copy whose decoder input sets no drop mark at a kill, the case passes. ``T=output_error_carriers``, ``T=output_error_k4096``, ``T=output_error_middle``, ``T=output_error_last`` and ``T=output_error_small_k`` pass
+   * - C28
+     - A retransmission whose HARQ read of the first burst of a code block is answered with SLVERR while later reads of that block still wait for AR ready, the memory holding ready low in 90 % of cycles: the HARQ read engine does not hold a read request that the interconnect has not yet taken, and the assertions ``a_ar_hold`` of ``mh_harq_fetch`` and of bus requester 1 in ``mh_bdm`` fire. Blocks of 15 or more bursts (``K`` 3,136 and 6,144, and code block 1 of a two-block job) were seen to fail. The proof of mh_bus assumes that every requester holds its request. No fault was seen at the master port, and with the run continued past the assertions the completions and output match the model.
+     - serious
+     - None yet. The cases are in the known-issues list.
+     - ``make top T=fetch_error_stalled``, ``T=random_wide_5`` and ``T=random_wide_16`` (all fail at the assertion); ``fetch_error_stalled`` passes at 50 % backpressure, ``fetch_error`` (5 bursts) passes at 90 % and 95 %, and ``random_wide_mid_5``, the plan of ``random_wide_5`` with the error on a later beat of the block, passes

@@ -69,6 +69,9 @@ class CarrierPlan:
         self.muted = False
         self.lost_markers = set()
         self.toff = 0
+        self.cp_long = 160
+        self.cp_short = 144
+        self.enabled = True
 
     def subframe_number(self, index):
         return (self.first_subframe + index) % 1024
@@ -99,11 +102,13 @@ class CaseBuilder:
 
     # stimulus
 
-    def add_carrier(self, carrier, first_subframe, num_subframes, channel):
+    def add_carrier(self, carrier, first_subframe, num_subframes, channel, enabled=True):
+        """A carrier that streams; one left disabled streams with CAR_CTRL at its reset value."""
         self.carriers[carrier] = CarrierPlan(first_subframe, num_subframes, channel)
-        enabled = list(self.config.enabled_carriers)
-        enabled[carrier] = True
-        self.config.enabled_carriers = tuple(enabled)
+        self.carriers[carrier].enabled = enabled
+        enabled_carriers = list(self.config.enabled_carriers)
+        enabled_carriers[carrier] = enabled
+        self.config.enabled_carriers = tuple(enabled_carriers)
 
     def post(self, desc, after_cpl=0, after_sf=0, stream_index=0):
         desc.tag = len(self.entries)
@@ -188,7 +193,8 @@ class CaseBuilder:
 
     def render(self):
         for plan in self.carriers.values():
-            body = np.concatenate([grid.time_signal() for grid in plan.grids])
+            body = np.concatenate([grid.time_signal(plan.cp_long, plan.cp_short)
+                                   for grid in plan.grids])
             signal = np.concatenate([body, np.zeros(TRAIL_SAMPLES, dtype=complex)])
             plan.i, plan.q = air.quantize(plan.channel.apply(signal))
 
@@ -227,7 +233,8 @@ class CaseBuilder:
         if plan.muted:
             i, q = np.zeros_like(i), np.zeros_like(q)
         return air.receive_grid(i, q, entry.stream_index, toff=plan.toff,
-                                nco_freq=plan.channel.nco_freq())
+                                nco_freq=plan.channel.nco_freq(), cp_long=plan.cp_long,
+                                cp_short=plan.cp_short)
 
     def receive(self, entry):
         desc = entry.desc
@@ -426,11 +433,12 @@ class CaseBuilder:
         write("HARQ_SIZE", 0, self.config.harq_size)
         for carrier in sorted(self.carriers):
             plan = self.carriers[carrier]
-            write("CAR_CP", carrier, (144 << 16) | 160)
+            write("CAR_CP", carrier, (plan.cp_short << 16) | plan.cp_long)
             write("CAR_TOFF", carrier, plan.toff & 0x7FF)
             write("CAR_NCO", carrier, plan.channel.nco_freq())
             write("CAR_GAP", carrier, 0x100)
-            write("CAR_CTRL", carrier, 1)
+            if plan.enabled:
+                write("CAR_CTRL", carrier, 1)
         return lines
 
     def write(self, folder):
@@ -1079,6 +1087,40 @@ def case_fetch_error(seed, fault=True):
                    " HARQ read of code block 0 at %x answers SLVERR once, so it completes OK"
                    " with FETCH_ERROR, decoded from its own transmission, and with RETX"
                    " clear because its one code block was not combined" % address)
+    return b
+
+
+def case_fetch_error_stalled(seed):
+    b = CaseBuilder("fetch_error_stalled", seed)
+    b.add_carrier(0, 120, 3, default_channel(seed, snr_db=32.0))
+    first = decode_job(b, stream_index=1, tb_size=3080, num_rb=2, rb_start=10, modulation=2,
+                       proc=51, root=19, n_cs=4, seed_idx=5)
+    retx = decode_job(b, stream_index=2, tb_size=3080, num_rb=15, rb_start=40, modulation=1,
+                      rv=1, proc=51, root=173, n_cs=2, seed_idx=5, after_cpl=1)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    if b.complete(first).status != rx.CRC_FAIL:
+        raise AssertionError("fetch_error_stalled: the first transmission must fail")
+    b.admit(retx)
+    if retx.mode != "RETX":
+        raise AssertionError("fetch_error_stalled: the retransmission must fetch")
+    if b.complete(retx, fetch_error=True).status != rx.OK:
+        raise AssertionError("fetch_error_stalled: the retransmission must pass alone")
+    b.check_status = True
+    address = rx.harq_address(b.config, 51, 0)
+    b.params["ERR_READ_ADDR"] = "%x" % address
+    b.params["BACKPRESSURE"] = 90
+    b.params["DRAM_LATENCY"] = 40
+    b.params["DRAM_LATENCY_MAX"] = 100
+    b.notes.append("process 51, NDI 0, TB 3080 bits, K 3136 in 225 beats: rv 0 at 64QAM M 2"
+                   " fails and leaves the process VALID; the retransmission at 16QAM M 15 rv 1"
+                   " reads its code block with one SLVERR on the first burst at %x while the"
+                   " memory holds AR ready low in 90 %% of cycles, so later reads of the block"
+                   " wait for AR when the error returns; it completes OK with FETCH_ERROR and"
+                   " RETX clear" % address)
     return b
 
 
@@ -2275,6 +2317,7 @@ CASES = {
     "muted": case_muted,
     "lost_marker": case_lost_marker,
     "fetch_error": case_fetch_error,
+    "fetch_error_stalled": case_fetch_error_stalled,
     "cpl_write_error": case_cpl_write_error,
     "multi_job_subframe": case_multi_job_subframe,
     "qam256_m75": case_qam256_m75,
