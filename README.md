@@ -76,6 +76,9 @@ The specification is `doc/interface.rst`, the design is described in
   memory latency drawn per burst and backpressure, with RETRIED and the mode
   flags of killed jobs compared, all against the model. Each bus-error
   recovery is measured from an error response on the job's own addresses.
+  `random_wide_<seed>` and `random_wide_mid_<seed>` also draw carrier subsets,
+  the whole process table, the HARQ window, `DEC_CTRL`, CP, `TOFF`, ring sizes
+  and backpressure up to 90 %, with errors on any beat (`dv/model/README.rst`).
 - Encode jobs through the forward-link encoder (`mh_enc`): every block size and
   redundancy version in its unit test, repetition past the circular buffer,
   bus errors on the TB read (INPUT_ERROR) and on an output write, kills in
@@ -146,7 +149,7 @@ each step and each test prints its wall and processor seconds.
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
 | `make mutants-eqy` | the equivalence proofs of the rows listed in `dv/mutants_equivalent.txt` |
 | `make coverage` | every check of `make test` on builds with line, branch and cover-point coverage, then a report per RTL folder checked against the targets; the test step of `.ci/run` (`dv/cover/README.rst`); prints `N passed, N failed` |
-| `make seeds` | further random-traffic seeds outside CI (`SEEDS`, `ENC_SEEDS`), side by side with `make -j` |
+| `make seeds` | further random-traffic seeds outside CI (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`), side by side with `make -j` |
 | `make unit T=<name>` | one unit test from `dv/unit/<name>` |
 | `make top T=<name>` | one top-level case from `dv/top/tests.txt` |
 | `make bler-model` | the floating-point decoder's BLER at 0.40, 0.42 and 0.44 dB, 1,000 blocks each (about 10 minutes, outside CI) |
@@ -297,9 +300,16 @@ and not every unit has a routed layout.
   (each by `make top T=<seed> NAME=<seed>`, as `make seeds` runs them).
   Earlier, random_17 ran on the design with the seed 48 fix,
   and random_18 to random_47, random_49 and random_51 to random_55 on the
-  design before it; all passed. Random traffic does not compare
-  RETX for jobs aborted in flight, because the model does not know how far
-  such a job got.
+  design before it; all passed. On the RTL with the output error kill (before
+  the C27 and C28 changes) random_56 to random_103 and random_enc_10 to
+  random_enc_57 passed, and random_wide_1 to random_wide_40 and
+  random_wide_mid_1, _2 and _4 to _28 passed except random_wide_5 and
+  random_wide_16 (design review C28). Random traffic does not compare RETX for
+  jobs aborted in flight, because the model does not know how far such a job
+  got, and never draws iteration caps of 1 or 2, negative `TOFF`, rings under
+  32 entries, 9 to 32 code blocks, SNR below 30 dB, parity injection, the
+  watchdog, overrun, underrun, lost markers, muting, resets or DECERR
+  (`dv/model/README.rst`).
 - The inverse DFT holds every symbol for about 8,400 cycles whatever its size,
   so a small-M job's latency grows by about 8,000 cycles. The delay cannot
   follow M without idle output at a step to a larger M, because the delay of a
