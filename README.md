@@ -337,6 +337,12 @@ and not every unit has a routed layout.
   now continues a job only with beats of the job open in its slot and
   asserts that every beat and burst lies inside its own job's output, so no
   byte is written outside a job's output.
+- Design review row C28: a HARQ fetch error answered while a later read of
+  the same code block waits for AR ready makes the read engine withdraw that
+  request, against the hold rule of its handshake (`a_ar_hold`), at 90 %
+  backpressure (`fetch_error_stalled`, `random_wide_5`, `random_wide_16`,
+  known failures). Outputs match the model when the run continues past the
+  assertion.
 - The concurrent forms of the formal wrappers (`make -C dv/formal sim lint`)
   are not part of CI, and the kill rule's concurrent form is not built by
   them.
