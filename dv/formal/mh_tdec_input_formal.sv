@@ -6,19 +6,20 @@ module mh_tdec_input_formal
     parameter  int IN_DEPTH  = 96,
     localparam int IN_ADDR_W = $clog2(IN_DEPTH)
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic                      i_dec_valid,
-    input cb_hdr_t                   i_dec_hdr,
-    input dec_beat_t                 i_dec,
-    input logic                      i_dec_restart,
-    input logic                      i_inject,
-    input logic                      i_kill_valid,
-    input logic      [   SLOT_W-1:0] i_kill_slot,
-    input logic                      i_release,
-    input logic                      i_rd_en,
-    input logic      [   LANE_W-1:0] i_rd_mask,
-    input logic      [IN_ADDR_W-1:0] i_rd_addr
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_dec_valid,
+    input cb_hdr_t                     i_dec_hdr,
+    input dec_beat_t                   i_dec,
+    input logic                        i_dec_restart,
+    input logic                        i_inject,
+    input logic                        i_kill_valid,
+    input logic      [     SLOT_W-1:0] i_kill_slot,
+    input logic      [N_JOB_SLOTS-1:0] i_killed,
+    input logic                        i_release,
+    input logic                        i_rd_en,
+    input logic      [     LANE_W-1:0] i_rd_mask,
+    input logic      [  IN_ADDR_W-1:0] i_rd_addr
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -51,6 +52,7 @@ module mh_tdec_input_formal
       .o_injected   (o_injected),
       .i_kill_valid (i_kill_valid),
       .i_kill_slot  (i_kill_slot),
+      .i_killed     (i_killed),
       .o_full       (o_full),
       .o_hdr        (o_hdr),
       .o_nonzero    (o_nonzero),

@@ -34,6 +34,7 @@ module mh_tdec
     output logic                           o_injected_ext,
     input  logic                           i_kill_valid,
     input  logic         [     SLOT_W-1:0] i_kill_slot,
+    input  logic         [N_JOB_SLOTS-1:0] i_killed,
     output logic         [N_JOB_SLOTS-1:0] o_busy,
     output logic         [            1:0] o_inbuf_used
 );
@@ -90,6 +91,7 @@ module mh_tdec
       .o_injected   (o_injected_input),
       .i_kill_valid (i_kill_valid),
       .i_kill_slot  (i_kill_slot),
+      .i_killed     (i_killed),
       .o_full       (in_full),
       .o_hdr        (in_hdr),
       .o_nonzero    (in_nonzero),

@@ -17,6 +17,7 @@ module mh_tdec_input
     output logic                                                 o_injected,
     input  logic                                                 i_kill_valid,
     input  logic      [     SLOT_W-1:0]                          i_kill_slot,
+    input  logic      [N_JOB_SLOTS-1:0]                          i_killed,
     output logic      [            1:0]                          o_full,
     output cb_hdr_t   [            1:0]                          o_hdr,
     output logic      [            1:0]                          o_nonzero,
@@ -43,8 +44,6 @@ module mh_tdec_input
   llr_t    [N_BUFS-1:0][STEPS_PER_BEAT-1:0][2:0] tail_r;
   logic                                          loading_r;
   logic                                          loading_nonzero_r;
-  logic                                          drop_r;
-  logic    [SLOT_W-1:0]                          drop_slot_r;
   logic                                          inject_r;
   logic    [SLOT_W-1:0]                          loading_slot_r;
   logic                                          dropping;
@@ -53,12 +52,12 @@ module mh_tdec_input
   logic                                          accept;
   logic                                          store;
 
-  // Beats of a killed block are dropped until its last beat or another slot. A kill restarts
-  // the load at once, even when the next block's first beat is taken in that cycle.
+  // Beats of a slot are dropped while mh_ctl shows it killed, which lasts from the kill until
+  // a new job is admitted into the slot. A kill restarts the load at once, even when the next
+  // block's first beat is taken in that cycle.
   assign kill_load = i_kill_valid && loading_r && (loading_slot_r == i_kill_slot);
   assign fresh = kill_load || !loading_r;
-  assign dropping = (drop_r && (i_dec_hdr.slot == drop_slot_r)) ||
-      (i_kill_valid && (i_dec_hdr.slot == i_kill_slot));
+  assign dropping = i_killed[i_dec_hdr.slot];
   assign o_dec_ready = dropping || !full_r[load_buf_r];
   assign accept = i_dec_valid && o_dec_ready;
   assign store = accept && !dropping && !i_dec_restart;
@@ -216,7 +215,6 @@ module mh_tdec_input
       nonzero_r <= '0;
       loading_r <= 1'b0;
       loading_nonzero_r <= 1'b0;
-      drop_r <= 1'b0;
       inject_r <= 1'b0;
       def_valid_r <= 1'b0;
     end else begin
@@ -239,8 +237,6 @@ module mh_tdec_input
           loading_nonzero_r <= (!fresh && loading_nonzero_r) || beat_nonzero;
         end
       end
-      if (accept && dropping && i_dec.last) drop_r <= 1'b0;
-      else if (i_dec_valid && drop_r && !dropping) drop_r <= 1'b0;
 
       // a rerun of the block starts again from its first beat
       if (i_dec_restart) begin
@@ -261,10 +257,6 @@ module mh_tdec_input
         if (kill_load && !store) begin
           loading_r <= 1'b0;
           loading_nonzero_r <= 1'b0;
-        end
-        if (kill_load || (i_dec_valid && i_dec_hdr.slot == i_kill_slot && !(accept && i_dec.last))) begin
-          drop_r <= 1'b1;
-          drop_slot_r <= i_kill_slot;
         end
       end
     end
@@ -371,6 +363,18 @@ module mh_tdec_input
   a_word_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_beat |-> 32'(off_base >> 2) < IN_DEPTH);
+
+  // the killed state of mh_ctl rises only with the kill and holds while the slot is held here
+  a_kill_shows_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kill_valid |-> i_killed[i_kill_slot]);
+  for (genvar s = 0; s < N_JOB_SLOTS; s++) begin : g_killed
+    a_killed_from_kill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_killed[s] ##1 i_killed[s] |-> i_kill_valid && i_kill_slot == SLOT_W'(s));
+    a_killed_held_while_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_killed[s] && o_busy[s] |=> i_killed[s]);
+  end
 `endif
 
 endmodule

@@ -714,6 +714,7 @@ module mh_bdm
       .o_injected_ext(injected_ext),
       .i_kill_valid(kill_valid),
       .i_kill_slot(kill_slot),
+      .i_killed(killed),
       .o_busy(busy_tdec),
       .o_inbuf_used(inbuf_used)
   );

@@ -93,6 +93,7 @@ module tb_bler;
       .o_injected_ext  (injected_ext),
       .i_kill_valid    (1'b0),
       .i_kill_slot     ('0),
+      .i_killed        ('0),
       .o_busy          (busy)
   );
 

@@ -20,16 +20,17 @@ CAP = 6
 SCALE = 6
 WATCHDOG = 0xFFFFF
 EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait",
-          "restart", "parity_sys", "kill_last", "slow_out"]
+          "restart", "parity_sys", "kill_last", "slow_out", "kill_tail"]
 KILL_TIMEOUT = 2
 KILL_PARITY = 3
 ERROR_REASON = {"parity_input": KILL_PARITY, "parity_ext": KILL_PARITY, "parity_sys": KILL_PARITY,
                 "timeout": KILL_TIMEOUT}
-KILLED = ("kill", "kill_load", "kill_wait", "kill_last")
+KILLED = ("kill", "kill_load", "kill_wait", "kill_last", "kill_tail")
 # events that need the decoder idle when the block arrives
 ALONE = ("parity_ext", "kill", "timeout", "kill_last")
 TABLE_6144 = [(263, 480), (385, 384)]
 HIGH = 2.0
+N_JOB_SLOTS = 64
 
 
 def channel(d, es_n0_db, rng):
@@ -53,7 +54,7 @@ def codeword(k, c, filler, table, rng):
 
 def make(name, k, es_n0_db, seed, c=1, cb=0, filler=0, early=1, cap=CAP, scale=SCALE,
          watchdog=WATCHDOG, event="none", table=None, kind="codeword", full_rate=0,
-         kill_delay=0, group=""):
+         kill_delay=0, group="", same_slot=0, barrier=0):
     rng = np.random.default_rng([k, seed])
     table = tuple(tables.qpp_params(k)) if table is None else tuple(table)
     bits, streams = codeword(k, c, filler, table, rng)
@@ -72,6 +73,7 @@ def make(name, k, es_n0_db, seed, c=1, cb=0, filler=0, early=1, cap=CAP, scale=S
         "filler": filler, "early": early, "cap": cap, "scale": scale, "watchdog": watchdog,
         "event": event, "f1": table[0], "f2": table[1], "kind": kind, "es_n0_db": es_n0_db,
         "seed": seed, "full_rate": full_rate, "kill_delay": kill_delay, "group": group,
+        "same_slot": same_slot, "wait": barrier,
         "bits": bits, "llr": llr,
     }
 
@@ -174,6 +176,12 @@ def error_path_blocks(add, sys_k, long_k, long_es_n0):
     # a short block that ends its decode while the block before it still leaves slowly
     add(make("slow_out", 1024, HIGH, 79, event="slow_out"))
     add(make("behind_slow_out", 40, HIGH, 86, filler=8))
+    # a block cut short by its kill, then at once the first block of a new job in that slot
+    add(make("kill_load_slot", 528, HIGH, 87, c=2, cb=1, event="kill_load", barrier=1))
+    add(make("new_job_slot", 1008, HIGH, 88, c=2, cb=0, filler=8, same_slot=1))
+    # the rest of a killed block still offered after its kill, then a new job in that slot
+    add(make("kill_tail", 1008, HIGH, 89, event="kill_tail"))
+    add(make("after_kill_tail", 528, HIGH, 90, same_slot=1))
 
 
 # a restarted block first receives part of another codeword
@@ -187,6 +195,7 @@ def mark_barriers(blocks):
         config = (block["cap"], block["scale"], block["early"], block["watchdog"])
         table = (block["f1"], block["f2"])
         block["barrier"] = int(index == 0 or config != current or table_now[block["k"]] != table
+                               or block["wait"]
                                or block["event"] in ALONE or blocks[index - 1]["event"] in ALONE)
         current = config
         table_now[block["k"]] = table
@@ -228,14 +237,16 @@ def write(out_dir, blocks, engines):
     mark_barriers(blocks)
     expect(blocks, engines)
 
+    slot = 0
     with open(os.path.join(out_dir, "tdec_blocks.txt"), "w") as f:
         f.write("%d\n" % len(blocks))
-        for b in blocks:
+        for index, b in enumerate(blocks):
             restart_beat, with_beat = FIRST_PASS.get(b["name"], (0, 0))
-            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            slot = slot if b["same_slot"] else index % N_JOB_SLOTS
+            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 b["k"], b["k_idx"], b["c"], b["cb"], b["filler"], b["early"], b["cap"],
                 b["scale"], b["watchdog"], EVENTS.index(b["event"]), b["f1"], b["f2"],
-                b["barrier"], b["full_rate"], b["kill_delay"], restart_beat, with_beat))
+                b["barrier"], b["full_rate"], b["kill_delay"], restart_beat, with_beat, slot))
             for step in range(b["k"] + 4):
                 f.write("%d %d %d\n" % tuple(int(b["llr"][d][step]) & 0x3F for d in range(3)))
             if b["name"] in FIRST_PASS:

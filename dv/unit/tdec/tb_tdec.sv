@@ -5,7 +5,7 @@ module tb_tdec
     parameter int ENGINES = N_ENGINES
 );
 
-  localparam int MAX_BLOCKS = 128;
+  localparam int MAX_BLOCKS = 160;
   localparam int MAX_STEPS = K_MAX + 4;
   localparam int CYCLE_LIMIT = 2000000;
   localparam int READY_PERCENT = 85;
@@ -19,6 +19,7 @@ module tb_tdec
   localparam int EV_PARITY_SYS = 8;
   localparam int EV_KILL_LAST = 9;
   localparam int EV_SLOW_OUT = 10;
+  localparam int EV_KILL_TAIL = 11;
   // output ready while a slow_out block leaves
   localparam int SLOW_READY_PERCENT = 4;
   // cycles into the second half-iteration before the systematic copy is corrupted, after the
@@ -28,6 +29,9 @@ module tb_tdec
   localparam int KILL_WAIT_DELAY = 8;
   // mh_ctl answers a decoder error with a kill of the job a few cycles later
   localparam int ERROR_KILL_DELAY = 4;
+  // code of the decoder's S_END state, because Verilator can fail on a reference to the
+  // enumeration constant through the instance of the four-engine build
+  localparam logic [1:0] DEC_STATE_END = 2'd3;
 
   logic                           i_clk;
   logic                           i_rst_n;
@@ -59,6 +63,9 @@ module tb_tdec
   logic                           inject_ext;
   logic                           kill_valid;
   logic         [     SLOT_W-1:0] kill_slot;
+  logic         [N_JOB_SLOTS-1:0] killed;
+  logic                           admit;
+  logic         [     SLOT_W-1:0] admit_slot;
 
   // vectors
   int                             n_blocks;
@@ -79,6 +86,7 @@ module tb_tdec
   int                             blk_kill_delay  [MAX_BLOCKS];
   int                             restart_beat    [MAX_BLOCKS];
   int                             restart_taken   [MAX_BLOCKS];
+  int                             blk_slot        [MAX_BLOCKS];
   logic         [      LLR_W-1:0] llr             [MAX_BLOCKS] [MAX_STEPS][3];
   logic         [      LLR_W-1:0] first_llr       [MAX_BLOCKS] [MAX_STEPS][3];
   qpp_t                           qpp_table       [ N_K_SIZES];
@@ -141,6 +149,7 @@ module tb_tdec
       .o_injected_ext  (injected_ext),
       .i_kill_valid    (kill_valid),
       .i_kill_slot     (kill_slot),
+      .i_killed        (killed),
       .o_busy          (busy)
   );
 
@@ -179,7 +188,7 @@ module tb_tdec
     for (int b = 0; b < n_blocks; b++) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               blk_k[b],
               blk_k_idx[b],
               blk_c[b],
@@ -196,8 +205,9 @@ module tb_tdec
               blk_full_rate[b],
               blk_kill_delay[b],
               restart_beat[b],
-              restart_taken[b]
-          ) != 17)
+              restart_taken[b],
+              blk_slot[b]
+          ) != 18)
         $fatal(1, "TEST FAILED: header of block %0d", b);
       for (int s = 0; s < blk_k[b] + 4; s++) begin
         if ($fscanf(fd, "%d %d %d", v0, v1, v2) != 3)
@@ -223,7 +233,7 @@ module tb_tdec
   function automatic cb_hdr_t header_of(input int b);
     return
     '{
-        slot: SLOT_W'(b % N_JOB_SLOTS),
+        slot: SLOT_W'(blk_slot[b]),
         cb: C_W'(blk_cb[b]),
         c: C_W'(blk_c[b]),
         k: K_W'(blk_k[b]),
@@ -247,6 +257,25 @@ module tb_tdec
   // stable values; nonblocking writes from this process were lost under Verilator's timing
   task automatic drain(input int b);
     while (!(all_resolved(b) && busy == '0)) @(negedge i_clk);
+  endtask
+
+  function automatic int kill_queued(input int slot);
+    foreach (kill_queue[n]) if (kill_queue[n] == slot) return 1;
+    return 0;
+  endfunction
+
+  // mh_ctl admits a job into a killed slot once the kill has gone out and no unit holds the
+  // slot, and the admission ends the killed state
+  task automatic admit_job(input int b);
+    while (kill_queued(blk_slot[b]) || (killed[blk_slot[b]] && busy[blk_slot[b]])) begin
+      @(negedge i_clk);
+    end
+    if (killed[blk_slot[b]]) begin
+      admit = 1'b1;
+      admit_slot = SLOT_W'(blk_slot[b]);
+      @(negedge i_clk);
+      admit = 1'b0;
+    end
   endtask
 
   // one beat of four steps, offered until taken
@@ -286,7 +315,8 @@ module tb_tdec
         early_stop: blk_early[b][0],
         watchdog: 20'(blk_watchdog[b])
     };
-    slot_block[b%N_JOB_SLOTS] = b;
+    admit_job(b);
+    slot_block[blk_slot[b]] = b;
     @(negedge i_clk);
     if ($test$plusargs("verbose"))
       $display("block %0d fed from cycle %0d, busy %h", b, cycle, busy);
@@ -306,7 +336,7 @@ module tb_tdec
     // a discarded first pass from another codeword
     if (blk_event[b] == EV_RESTART) begin
       for (int n = 0; n < restart_beat[b]; n++) offer(b, n, 1'b1);
-      if (blk_event[b-1] != EV_RESTART && !busy[(b-1)%N_JOB_SLOTS]) begin
+      if (blk_event[b-1] != EV_RESTART && !busy[blk_slot[b-1]]) begin
         $display("ERROR: block %0d restarted after its predecessor left the decoder", b);
         errors++;
       end
@@ -335,7 +365,7 @@ module tb_tdec
     for (int n = 0; n < n_beats; n++) begin
       // the kill goes out in the cycle the last beat is offered
       if (blk_event[b] == EV_KILL_LAST && n == n_beats - 1) begin
-        kill_queue.push_back(b % N_JOB_SLOTS);
+        kill_queue.push_back(blk_slot[b]);
         kill_due.push_back(cycle);
         resolved[b] = 1;
         @(negedge i_clk);
@@ -347,9 +377,18 @@ module tb_tdec
       offer(b, n, 1'b0);
       // the rest of a block killed in its load never arrives
       if (blk_event[b] == EV_KILL_LOAD && n == n_beats / 2) begin
-        kill_queue.push_back(b % N_JOB_SLOTS);
+        kill_queue.push_back(blk_slot[b]);
         kill_due.push_back(cycle);
         resolved[b] = 1;
+        return;
+      end
+      // the rest of the block is offered after its kill and must be discarded
+      if (blk_event[b] == EV_KILL_TAIL && n == n_beats / 2) begin
+        kill_queue.push_back(blk_slot[b]);
+        kill_due.push_back(cycle);
+        resolved[b] = 1;
+        while (!killed[blk_slot[b]]) @(negedge i_clk);
+        for (int rest = n + 1; rest < n_beats; rest++) offer(b, rest, 1'b0);
         return;
       end
     end
@@ -365,6 +404,8 @@ module tb_tdec
 
   initial begin
     dec_valid = 1'b0;
+    admit = 1'b0;
+    admit_slot = '0;
     dec_restart = 1'b0;
     dec_beat = '0;
     dec_hdr = '0;
@@ -420,16 +461,16 @@ module tb_tdec
     for (int b = 0; b < n_blocks; b++) begin
       if (load_done[b] != 0 && resolved[b] == 0) begin
         if (blk_event[b] == EV_KILL && cycle == load_done[b] + blk_kill_delay[b]) begin
-          kill_queue.push_back(b % N_JOB_SLOTS);
+          kill_queue.push_back(blk_slot[b]);
           kill_due.push_back(cycle);
           resolved[b] = 1;
         end
         if (blk_event[b] == EV_KILL_WAIT && cycle == load_done[b] + KILL_WAIT_DELAY) begin
-          if (b == 0 || !busy[(b-1)%N_JOB_SLOTS]) begin
+          if (b == 0 || !busy[blk_slot[b-1]]) begin
             $display("ERROR: block %0d loaded after its predecessor left the decoder", b);
             errors++;
           end
-          kill_queue.push_back(b % N_JOB_SLOTS);
+          kill_queue.push_back(blk_slot[b]);
           kill_due.push_back(cycle);
           resolved[b] = 1;
         end
@@ -437,15 +478,23 @@ module tb_tdec
     end
   end
 
+  // the killed state of mh_ctl rises with the kill and falls when a new job is admitted
   always @(posedge i_clk) begin
+    int slot;
     if (!i_rst_n) begin
       kill_valid <= 1'b0;
-    end else if (kill_queue.size() > 0 && cycle >= kill_due[0]) begin
-      kill_valid <= 1'b1;
-      kill_slot  <= SLOT_W'(kill_queue.pop_front());
-      void'(kill_due.pop_front());
+      killed <= '0;
     end else begin
-      kill_valid <= 1'b0;
+      if (admit) killed[admit_slot] <= 1'b0;
+      if (kill_queue.size() > 0 && cycle >= kill_due[0]) begin
+        slot = kill_queue.pop_front();
+        void'(kill_due.pop_front());
+        kill_valid <= 1'b1;
+        kill_slot <= SLOT_W'(slot);
+        killed[slot] <= 1'b1;
+      end else begin
+        kill_valid <= 1'b0;
+      end
     end
   end
 
@@ -511,7 +560,7 @@ module tb_tdec
   end
 
   always @(negedge i_clk) begin
-    if (i_rst_n && u_dut.state_r == u_dut.S_END && u_dut.out_active_r) end_held_cycles++;
+    if (i_rst_n && u_dut.state_r == DEC_STATE_END && u_dut.out_active_r) end_held_cycles++;
   end
 
   always @(posedge i_clk) begin
