@@ -349,6 +349,15 @@ values, which the setup of the block reads for the tail metric. The register is
 built from flip-flops and has no parity, so ``PARITY_INJECT`` of the decoder
 input memory never reaches the tail.
 
+The input discards every beat of a slot that mh_ctl shows killed
+(``o_killed``). That state is set in the cycle the kill goes out and lasts
+until a new job is admitted into the slot, which happens only after every
+unit has stopped showing the slot busy. Any beat of the killed job that
+mh_harq still offers is therefore discarded, and no beat of the next job in
+the slot is, whenever mh_harq withdraws the block it was loading. The kill
+itself restarts the load in progress and marks a full buffer of the slot
+killed, so the decoder releases that buffer without decoding it.
+
 The interleaved half-iteration also needs ``ys(pi(i))``, at another offset in
 the same cycle, which a single-port memory cannot give. The first
 half-iteration of a block therefore copies the systematic values it reads into

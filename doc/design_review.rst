@@ -295,5 +295,5 @@ that covers each case, or says that none does yet.
    * - C27
      - A 16QAM decode job of two code blocks of K = 6,144 (TB 12,216 bits, M = 45, early stop off), alone in the block, whose first output burst is answered with SLVERR, then a retransmission to its process posted after its completion, which is admitted into the same slot. The OUTPUT_ERROR completion is written 792 cycles after the error, but the retransmission writes only its last 25 beats, as two bursts at the killed job's ``OUT_ADDR`` + 0x2E0 and + 0x4E0, never writes its own output buffer and completes OK. The same happens with 300 cycles of memory latency and with 30 % backpressure on the memory (run by hand with ``PLUSARGS``), and with a new job on another process in place of the retransmission (a copy of the case with its descriptor changed, run by hand), so the slot carries the fault, not the process.
      - serious
-     - Found in part. The kill reaches the decoder while ``mh_harq`` is loading code block 1 of the failed job into ``mh_tdec_input``. ``mh_harq`` withdraws the block at the kill, but the decoder input keeps a drop mark for the slot until a last beat of that slot or a beat of another slot arrives, so it discards the whole of code block 0 of the next job in the slot. ``mh_crc`` then took that job's code block 1 as a continuation of the killed job and packed it with the killed job's address, beat count and TB CRC, and the TB CRC passed because the retransmission carries the same transport block. ``mh_crc`` now continues a job only with beats of the job open in the same slot and drops a beat that opens no job, so a job that has lost its first block writes nothing and reports no result. Assertions at the end of ``mh_crc`` check that every packed beat and every issued burst lies inside the output of its own job. The drop mark of the decoder input is still open, so the retransmission now gets no completion at all.
-     - ``make unit T=crc`` (a job whose code block 0 never arrives, in the slot of a job of two code blocks of K = 6,144 failed on its first burst, killed after its last beat, then a whole job in that slot: 1,193 errors and bursts into the failed job's output on the RTL before the change, none after). ``make top T=output_error_first`` still fails (known issue), now with no burst outside a job's own output and the retransmission without a completion until the testbench watchdog. Run by hand on a copy whose decoder input sets no drop mark at a kill, the case passes. ``T=output_error_carriers``, ``T=output_error_k4096``, ``T=output_error_middle``, ``T=output_error_last`` and ``T=output_error_small_k`` pass
+     - Fixed. The kill reaches the decoder while ``mh_harq`` is loading code block 1 of the failed job into ``mh_tdec_input``. ``mh_harq`` withdraws the block at the kill, but the decoder input kept a drop mark for the slot until a last beat of that slot or a beat of another slot arrived, so it discarded the whole of code block 0 of the next job in the slot. ``mh_crc`` then took that job's code block 1 as a continuation of the killed job and packed it with the killed job's address, beat count and TB CRC, and the TB CRC passed because the retransmission carries the same transport block. ``mh_crc`` now continues a job only with beats of the job open in the same slot and drops a beat that opens no job, and assertions at the end of ``mh_crc`` check that every packed beat and every issued burst lies inside the output of its own job. The decoder input no longer keeps a drop mark. It discards the beats of a slot while ``mh_ctl`` shows the slot killed (``o_killed``), a state that lasts from the kill until a new job is admitted into the slot, so neither a late beat of the killed block is stored nor a beat of the next job dropped, whenever ``mh_harq`` withdraws its block. Assertions at the end of ``mh_tdec_input`` check that the killed state rises only with a kill of the slot and holds while the decoder shows the slot busy.
+     - ``make unit T=tdec`` and ``T=tdec4``, blocks ``kill_load_slot`` and ``new_job_slot`` (a block cut short by its kill with no later beat of any slot, then the first block of a new job in the same slot: on the RTL before the change the new block is discarded and the test ends on its cycle watchdog) and ``kill_tail`` and ``after_kill_tail`` (the rest of a killed block offered after the kill, then a new job in that slot). ``make top T=output_error_first`` passes, as do ``T=output_error_carriers``, ``T=late_decoding``, ``T=abort_retx_combined``, ``T=abort_retx_partial``, ``T=abort_after_block``, ``T=parity_decoder_input``, ``T=dec_watchdog``, ``T=abort_writeback``, ``T=random_1`` and ``T=random_2``. ``make unit T=crc`` (a job whose code block 0 never arrives, in the slot of a job of two code blocks of K = 6,144 failed on its first burst, killed after its last beat, then a whole job in that slot: 1,193 errors and bursts into the failed job's output on the RTL before the ``mh_crc`` change, none after).
