@@ -85,6 +85,10 @@ The specification is `doc/interface.rst`, the design is described in
   every stage; at the top level mixed with decode jobs, and a round trip in
   which the encoder's own output, modulated by the model, decodes back to its
   TB.
+- A job killed while one of its code blocks is loaded into the decoder no
+  longer costs the next job in the same slot its first block: the decoder
+  input drops beats only while mh_ctl shows the slot killed (`make unit
+  T=tdec`, `T=tdec4`, `make top T=output_error_first`).
 - A reset in the middle of traffic, also with a memory burst open, with an
   access on the register and carrier ports in the first cycle after it, from
   random initial state, after which every `RV_COL`, `COLPERM`, `SEED` and
@@ -330,13 +334,6 @@ and not every unit has a routed layout.
   reading 1 with no injection held. The specification states these outcomes
   of the RTL (Concurrent requests, design review row C23); the case stays as
   the record of the missing cancel.
-- Design review row C27: a job killed while one of its code blocks is loaded
-  into the decoder input leaves a drop mark for its slot there, and the next
-  job admitted into that slot loses its first code block and gets no
-  completion (`make top T=output_error_first`, a known failure). `mh_crc`
-  now continues a job only with beats of the job open in its slot and
-  asserts that every beat and burst lies inside its own job's output, so no
-  byte is written outside a job's output.
 - Design review row C28: a HARQ fetch error answered while a later read of
   the same code block waits for AR ready makes the read engine withdraw that
   request, against the hold rule of its handshake (`a_ar_hold`), at 90 %
