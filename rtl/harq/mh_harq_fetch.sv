@@ -41,6 +41,7 @@ module mh_harq_fetch
 
   // issue side
   logic issuing_r;
+  logic ar_waiting_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
   logic [8:0] beats_left_r;
   logic [RET_W:0] reserved_r;
@@ -66,8 +67,11 @@ module mh_harq_fetch
   logic step_push;
 
   assign burst_len = (beats_left_r < 9'(BURST)) ? 5'(beats_left_r) : 5'(BURST);
-  assign o_ar_valid = issuing_r && !i_abort && outstanding_r < 5'(MAX_OUTSTANDING) &&
-      reserved_r + (RET_W + 1)'(burst_len) <= (RET_W + 1)'(RET_DEPTH);
+  // a request offered in the previous cycle and not taken stays offered across an abort; its
+  // beats come back while discard_r is set and are dropped with the other reads of the pass
+  assign o_ar_valid = ar_waiting_r || (issuing_r && !i_abort &&
+      outstanding_r < 5'(MAX_OUTSTANDING) &&
+      reserved_r + (RET_W + 1)'(burst_len) <= (RET_W + 1)'(RET_DEPTH));
   assign o_ar_addr = ar_addr_r;
   assign o_ar_len = 8'(burst_len - 1'b1);
   assign o_ar_id = '0;
@@ -77,6 +81,7 @@ module mh_harq_fetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issuing_r <= 1'b0;
+      ar_waiting_r <= 1'b0;
       beats_left_r <= '0;
       outstanding_r <= '0;
       reserved_r <= '0;
@@ -90,6 +95,7 @@ module mh_harq_fetch
         beats_left_r <= beats_left_r - 9'(burst_len);
         if (beats_left_r == 9'(burst_len)) issuing_r <= 1'b0;
       end
+      ar_waiting_r <= o_ar_valid && !i_ar_ready;
       outstanding_r <= outstanding_r + 5'(ar_fire) - 5'(r_fire && i_r_last);
       reserved_r <= reserved_r + (ar_fire ? (RET_W + 1)'(burst_len) : '0) - (RET_W + 1)'(ret_read);
     end
@@ -172,7 +178,7 @@ module mh_harq_fetch
   end
 
   assign o_step_count = 6'(step_count_r);
-  assign o_busy = issuing_r || outstanding_r != '0 || ret_count_r != '0 || ret_read_q_r;
+  assign o_busy = issuing_r || ar_waiting_r || outstanding_r != '0 || ret_count_r != '0 || ret_read_q_r;
 
 `ifndef SYNTHESIS
   a_ar_hold :
@@ -181,8 +187,6 @@ module mh_harq_fetch
       o_ar_addr
   ) && $stable(
       o_ar_len
-  ) || $past(
-      i_abort
   ));
   a_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= (RET_W + 1)'(RET_DEPTH));
@@ -196,7 +200,7 @@ module mh_harq_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_step_pop |-> step_count_r >= (SPTR_W + 1)'(STEPS_PER_BEAT));
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !issuing_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !issuing_r && !ar_waiting_r);
   a_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ar_valid |-> o_ar_addr[11:0] + 12'(32 * (int'(o_ar_len) + 1) - 1) >= o_ar_addr[11:0]);

@@ -200,6 +200,10 @@ module tb_harq;
   int n_ar = 0;
   int n_aw = 0;
   int max_outstanding = 0;
+  bit ar_stall = 1'b0;
+  longint counted_first = 0;
+  longint counted_end = 0;
+  int n_ar_counted = 0;
 
   function automatic logic [AXI_DATA_W-1:0] mem_read(input longint beat);
     if (mem.exists(beat)) return mem[beat];
@@ -221,11 +225,12 @@ module tb_harq;
       rd_q.delete();
       outstanding = 0;
     end else begin
-      ar_ready <= read_random.range(0, 3) != 0;
+      ar_ready <= read_random.range(0, 3) != 0 && !ar_stall;
       if (ar_valid && ar_ready) begin
         rd_q.push_back('{beat: longint'(ar_addr >> 5), len: int'(ar_len) + 1,
                        due: cycle + R_LATENCY});
         n_ar++;
+        if (ar_addr >> 5 >= counted_first && ar_addr >> 5 < counted_end) n_ar_counted++;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
         check(
@@ -473,6 +478,27 @@ module tb_harq;
     if (i_rst_n && u_dut.u_comb.bk_r == u_dut.u_comb.BK_WAIT_FETCH && fetch_busy) fetch_waits++;
   end
 
+  // a read request offered and not taken stays offered with its address and length
+  logic ar_offered_q = 1'b0;
+  logic [AXI_ADDR_W-1:0] ar_addr_q;
+  logic [7:0] ar_len_q;
+  int aborts_while_offered = 0;
+
+  always @(negedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_offered_q <= 1'b0;
+    end else begin
+      if (ar_offered_q) begin
+        check(ar_valid && ar_addr == ar_addr_q && ar_len == ar_len_q, $sformatf(
+              "read request at %0h withdrawn or changed before it was taken", ar_addr_q));
+        if (u_dut.u_comb.o_fetch_abort) aborts_while_offered++;
+      end
+      ar_offered_q <= ar_valid && !ar_ready;
+      ar_addr_q <= ar_addr;
+      ar_len_q <= ar_len;
+    end
+  end
+
   task automatic send_late_block(input int slot, input int proc, input int k);
     cb_hdr_t h;
     int n_ar_before;
@@ -621,6 +647,7 @@ module tb_harq;
     proc_entry_t e;
     int n_ar_before;
     int n_aw_before;
+    int n_stalled;
     stg_valid = 1'b0;
     acq_valid = 1'b0;
     rel_valid = 1'b0;
@@ -778,6 +805,64 @@ module tb_harq;
     compare_memory("after the kill");
     expect_entry(5, 0, 0, 0, 0, "killed job");
 
+    // fetch error on the first burst while a later read of the block waits for ar_ready, then a
+    // retransmission of another process that must wait until the waiting read has returned
+    $display("cycle %0d: fetch error while a read request waits", cycle);
+    acquire(26, 27, 0, 3000, ACQ_GRANTED, HM_NEW, 1);
+    send_block(26, 27, 0, 1, 6144, HM_NEW, 0, 1, -1);
+    drain_outputs();
+    release_proc(26, 27, 0, 0, 0);
+    acquire(28, 29, 0, 1000, ACQ_GRANTED, HM_NEW, 1);
+    send_block(28, 29, 0, 1, 1056, HM_NEW, 0, 1, -1);
+    drain_outputs();
+    release_proc(28, 29, 0, 0, 0);
+    compare_memory("before the waiting read");
+    acquire(26, 27, 0, 3000, ACQ_GRANTED, HM_RETX, 0);
+    acquire(30, 29, 0, 1000, ACQ_GRANTED, HM_RETX, 0);
+    r_error_beat[block_beat(27, 0)] = 1;
+    n_ar_before = n_ar;
+    fetch_waits = 0;
+    aborts_while_offered = 0;
+    counted_first = block_beat(27, 0);
+    counted_end = block_beat(27, 0) + (6144 + 4 + 13) / 14;
+    n_ar_counted = 0;
+    fork
+      begin
+        send_block(26, 27, 0, 1, 6144, HM_RETX, 0, 1, -1);
+        send_block(30, 29, 0, 1, 1056, HM_RETX, 1, 1, -1);
+      end
+      begin
+        while (n_ar == n_ar_before) @(posedge i_clk);
+        ar_stall = 1'b1;
+        repeat (R_LATENCY + 100) @(posedge i_clk);
+        @(negedge i_clk);
+        check(aborts_while_offered != 0, "no abort while a read request waited");
+        check(ar_valid && fetch_busy, "read request withdrawn at the abort");
+        // the stall lasts until the next retransmission has waited for the fetch engine
+        for (int n = 0; n < 20000 && fetch_waits == 0; n++) @(posedge i_clk);
+        repeat (10) @(posedge i_clk);
+        n_stalled = n_ar;
+        ar_stall  = 1'b0;
+      end
+    join
+    drain_outputs();
+    release_proc(26, 27, 0, 1, 0);
+    release_proc(30, 29, 0, 0, 0);
+    r_error_beat.delete();
+    // process 27 issues no read after the error; the waiting one is taken once the stall ends
+    check(n_ar_counted == n_stalled - n_ar_before + 1, $sformatf(
+          "%0d reads of the failed block, %0d before the stall ended",
+          n_ar_counted,
+          n_stalled - n_ar_before
+          ));
+    $display("waiting read: %0d reads of the failed block, %0d aborts while a request waited",
+             n_ar_counted, aborts_while_offered);
+    check(fetch_waits != 0, "the retransmission did not wait for the waiting read");
+    compare_memory("after the waiting read");
+    command(27, PC_READ, e);
+    check(e.error_mark && !e.owned && e.valid,
+          "error mark after a fetch error with a waiting read");
+
     // acquire and flush of one entry in consecutive cycles go through the bypass
     fork
       acquire(24, 30, 1, 64, ACQ_GRANTED, HM_NEW, 0);
@@ -805,7 +890,7 @@ module tb_harq;
 
     $display("checks %0d, errors %0d, decoder beats %0d, reads %0d, writes %0d", n_checks,
              n_errors, dec_beats, n_ar, n_aw);
-    check(n_reruns == 1 && n_restarts == 1, $sformatf(
+    check(n_reruns == 2 && n_restarts == 1, $sformatf(
           "%0d reruns, %0d decoder restarts", n_reruns, n_restarts));
     if (n_errors == 0 && n_checks > 100) $display("TEST PASSED");
     else $display("TEST FAILED");
