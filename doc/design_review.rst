@@ -301,5 +301,5 @@ that covers each case, or says that none does yet.
    * - C28
      - A retransmission whose HARQ read of the first burst of a code block is answered with SLVERR while later reads of that block still wait for AR ready, the memory holding ready low in 90 % of cycles: the HARQ read engine does not hold a read request that the interconnect has not yet taken, and the assertions ``a_ar_hold`` of ``mh_harq_fetch`` and of bus requester 1 in ``mh_bdm`` fire. Blocks of 15 or more bursts (``K`` 3,136 and 6,144, and code block 1 of a two-block job) were seen to fail. The proof of mh_bus assumes that every requester holds its request. No fault was seen at the master port, and with the run continued past the assertions the completions and output match the model.
      - serious
-     - None yet. The cases are in the known-issues list.
-     - ``make top T=fetch_error_stalled``, ``T=random_wide_5`` and ``T=random_wide_16`` (all fail at the assertion); ``fetch_error_stalled`` passes at 50 % backpressure, ``fetch_error`` (5 bursts) passes at 90 % and 95 %, and ``random_wide_mid_5``, the plan of ``random_wide_5`` with the error on a later beat of the block, passes
+     - Fixed. ``mh_harq_fetch`` keeps a read request that was offered and not taken in the previous cycle offered across an abort, with its address and length unchanged, until the interconnect takes it. Its beats are then discarded with the other reads of the abandoned pass, and the engine stays busy until they have returned, so ``mh_harq_comb`` starts no new fetch and the request address is not overwritten while it waits. ``a_ar_hold`` no longer exempts the cycle after an abort. A fetch that is not aborted issues its requests in the same cycles as before, because the added term only repeats a request that is already offered.
+     - ``make unit T=harq`` (SLVERR on the first burst of a K = 6,144 retransmission while AR ready is held low, then a retransmission of another process: on the RTL before the change the testbench finds the waiting request withdrawn and ``a_ar_hold`` fires, after it the request is taken when ready returns, its data is discarded and the next fetch waits for it). ``make top T=fetch_error_stalled``, ``T=random_wide_5`` and ``T=random_wide_16`` pass, as do ``T=fetch_error``, ``T=fetch_error_slow``, ``T=retx_after_fetch_flush``, ``T=harq_write_error``, ``T=abort_writeback``, ``T=abort_retx_combined``, ``T=qpsk_retx`` and ``T=random_1``
