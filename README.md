@@ -85,6 +85,9 @@ The specification is `doc/interface.rst`, the design is described in
   every stage; at the top level mixed with decode jobs, and a round trip in
   which the encoder's own output, modulated by the model, decodes back to its
   TB.
+- The HARQ read engine holds a read request across the abort of its combine
+  pass until the interconnect takes it (`make unit T=harq`, `make top
+  T=fetch_error_stalled`, design review row C28).
 - A job killed while one of its code blocks is loaded into the decoder no
   longer costs the next job in the same slot its first block: the decoder
   input drops beats only while mh_ctl shows the slot killed (`make unit
@@ -308,7 +311,7 @@ and not every unit has a routed layout.
   the C27 and C28 changes) random_56 to random_103 and random_enc_10 to
   random_enc_57 passed, and random_wide_1 to random_wide_40 and
   random_wide_mid_1, _2 and _4 to _28 passed except random_wide_5 and
-  random_wide_16 (design review C28). Random traffic does not compare RETX for
+  random_wide_16 (design review C28, fixed since; both pass on this RTL). Random traffic does not compare RETX for
   jobs aborted in flight, because the model does not know how far such a job
   got, and never draws iteration caps of 1 or 2, negative `TOFF`, rings under
   32 entries, 9 to 32 code blocks, SNR below 30 dB, parity injection, the
@@ -334,12 +337,6 @@ and not every unit has a routed layout.
   reading 1 with no injection held. The specification states these outcomes
   of the RTL (Concurrent requests, design review row C23); the case stays as
   the record of the missing cancel.
-- Design review row C28: a HARQ fetch error answered while a later read of
-  the same code block waits for AR ready makes the read engine withdraw that
-  request, against the hold rule of its handshake (`a_ar_hold`), at 90 %
-  backpressure (`fetch_error_stalled`, `random_wide_5`, `random_wide_16`,
-  known failures). Outputs match the model when the run continues past the
-  assertion.
 - The concurrent forms of the formal wrappers (`make -C dv/formal sim lint`)
   are not part of CI, and the kill rule's concurrent form is not built by
   them.
