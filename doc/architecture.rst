@@ -306,7 +306,9 @@ The combine pass streams staged sums and stored values, saturates to +-31,
 writes back in bursts of up to 16 beats and feeds mh_tdec at four steps per
 cycle. The read engine keeps up to 16 reads of 16 beats outstanding on one ID
 and reserves space in a 256-beat return buffer before it issues, so it never
-stalls the R channel.
+stalls the R channel. A read request that is waiting for the interconnect when the pass is
+abandoned stays offered until it is taken, and its beats are discarded with
+the other reads of the pass.
 
 Turbo decoder
 -------------
