@@ -264,7 +264,10 @@ and not every unit has a routed layout.
   because their testbenches read internal signals that the netlists do not
   have. The unit testbenches of mh_crc and mh_ctl draw from the simulator's
   shared random generator in several processes, so their netlist runs differ
-  from the RTL runs in cycle numbers. Netlist builds use `-O0` to stay within
+  from the RTL runs in cycle numbers. Since its case of a read request held across an abort,
+  the unit test of mh_harq reads two signals inside the unit and does not
+  build on the netlist, and its netlist, synthesis and layout rows are from
+  the RTL before that change (one flip-flop and one OR term on `o_ar_valid`). Netlist builds use `-O0` to stay within
   memory, so netlist runs are slow. The unit testbenches use constructs that
   Icarus Verilog 13 rejects, so the unit test runs on the netlist in
   Verilator, and only the reset check from unknown state runs in Icarus. The
