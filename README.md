@@ -383,6 +383,7 @@ and not every unit has a routed layout.
   120-minute limit of a CI run and the 75 minutes set for a two-core machine
   but above the half hour aimed at. This revision's test step has twelve more
   cases and took 125 processor minutes in all on eight cores (102 before), so
-  a two-core run should now take about 70 minutes; it was not measured. The
+  a two-core run would take about 76 minutes when scaled by processor time,
+  above the 75 minutes set for it; it was not measured. The
   half hour is not met on eight cores either while layouts share the machine
   (32 minutes with `JOBS=6`).
