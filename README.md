@@ -282,6 +282,11 @@ and not every unit has a routed layout.
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
   builder serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
+- The default arm of the state decode of `mh_seg` (line 171) was not reached
+  in the last `make coverage`, so mh_rrec shows 99.8 % of lines. The arm is
+  defensive, as are the excluded default arms of `mh_rrec`, but it is not
+  excluded, and why the merged data of the coverage round reached it and this
+  run did not was not traced.
 - Two coverage exclusions rest on proofs of unreachability (a partial word
   of `mh_tdec_input` away from a bank end, `make -C dv/formal tdec_input`, and
   two queued blocks in the drain of `mh_rrec`, `make -C dv/formal
