@@ -347,6 +347,12 @@ and not every unit has a routed layout.
   reading 1 with no injection held. The specification states these outcomes
   of the RTL (Concurrent requests, design review row C23); the case stays as
   the record of the missing cancel.
+- `make synth UNIT=mh_tdec`, `make synth-whole` and the layouts of mh_harq
+  and mh_tdec_input were not run again after the last changes of mh_tdec_input
+  and mh_harq_fetch (design review C27 and C28); `make synth
+  UNIT=mh_tdec_input` was (`syn/README.rst`). The seeded generator class of
+  the unit testbenches is written out in those of mh_chest, mh_harq and
+  mh_rrec rather than shared.
 - The concurrent forms of the formal wrappers (`make -C dv/formal sim lint`)
   are not part of CI, and the kill rule's concurrent form is not built by
   them.
