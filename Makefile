@@ -25,7 +25,8 @@ unit:
 	@test -f dv/unit/$(T)/tb_$(T).sv || (echo "no unit test dv/unit/$(T)/tb_$(T).sv"; exit 1)
 	@mkdir -p $(BUILD)/unit/$(T)
 	@if [ -f dv/unit/$(T)/gen.py ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
-	$(VERILATOR) $(VFLAGS) $(UNIT_CFLAGS) -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) --top-module tb_$(T) \
+	$(VERILATOR) $(VFLAGS) $(UNIT_CFLAGS) +incdir+dv/unit/common -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) \
+	  --top-module tb_$(T) \
 	  -Mdir $(BUILD)/unit/$(T)/obj > $(BUILD)/unit/$(T)/build.log 2>&1 || (tail -30 $(BUILD)/unit/$(T)/build.log; exit 1)
 	cd $(BUILD)/unit/$(T) && ./obj/Vtb_$(T) +verilator+rand+reset+2 +verilator+seed+1 \
 	  $(shell cat dv/unit/$(T)/plusargs 2>/dev/null) $(PLUSARGS) | tee sim.log

@@ -68,7 +68,7 @@ gls: $(GLS_NETLIST)
 	@if [ -f dv/unit/$(GLS_TEST)/gen.py ]; then $(PYTHON) dv/unit/$(GLS_TEST)/gen.py $(GLS_DIR); fi
 	$(PYTHON) dv/gls/wrap.py $(GLS_NETLIST) $(GLS_UNIT) $(or $(wildcard dv/gls/$(GLS_TEST).probes),-) \
 	  $(GLS_DIR)/gate.v $(GLS_DIR)/wrapper.sv $(GLS_UNIT_RTL)
-	$(VERILATOR) $(GLS_VFLAGS) $(MH_PKGS) $(GLS_RTL_$(GLS_TEST)) $(GLS_DIR)/macros.sv $(GLS_DIR)/gate.v \
+	$(VERILATOR) $(GLS_VFLAGS) +incdir+dv/unit/common $(MH_PKGS) $(GLS_RTL_$(GLS_TEST)) $(GLS_DIR)/macros.sv $(GLS_DIR)/gate.v \
 	  $(GLS_DIR)/wrapper.sv $(ASAP7_MODELS_VERILATOR) $(wildcard dv/unit/$(GLS_TEST)/*.sv) \
 	  --top-module tb_$(GLS_TEST) -Mdir $(GLS_DIR)/obj \
 	  > $(GLS_DIR)/build.log 2>&1 || (tail -30 $(GLS_DIR)/build.log; exit 1)
