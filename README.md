@@ -266,11 +266,13 @@ and not every unit has a routed layout.
   because their testbenches read internal signals that the netlists do not
   have. The unit testbenches of mh_crc and mh_ctl draw from the simulator's
   shared random generator in several processes, so their netlist runs differ
-  from the RTL runs in cycle numbers. Since its case of a read request held across an abort,
-  the unit test of mh_harq reads two signals inside the unit and does not
-  build on the netlist (nor does that of mh_rrec, whose concurrent form of the
-  drain-order proof reads `order_count_r`, `order_r` and `ss_r`), and its netlist, synthesis and layout rows are from
-  the RTL before that change (one flip-flop and one OR term on `o_ar_valid`). Netlist builds use `-O0` to stay within
+  from the RTL runs in cycle numbers. The unit test of mh_harq reads two
+  signals inside the unit since its case of a read request held across an
+  abort, and that of mh_rrec reads `order_count_r`, `order_r` and `ss_r` for
+  the concurrent form of the drain-order proof, so neither builds on its
+  netlist. The netlist, synthesis and layout rows of mh_harq are from the RTL
+  before the read-request change (one flip-flop and one OR term on
+  `o_ar_valid`). Netlist builds use `-O0` to stay within
   memory, so netlist runs are slow. The unit testbenches use constructs that
   Icarus Verilog 13 rejects, so the unit test runs on the netlist in
   Verilator, and only the reset check from unknown state runs in Icarus. The
