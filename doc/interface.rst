@@ -272,7 +272,7 @@ the lowest address. Reserved fields are ignored.
    * - 0
      - 31:16
      - ``TAG``
-     - returned in the completion
+     - for the host, ignored by the block
    * - 1
      - 10:0
      - ``HARQ_PROC``
@@ -764,10 +764,10 @@ slot's busy bit.
 Completion bound
 ~~~~~~~~~~~~~~~~
 
-A job ends at the first of these events: its deadline passes, a kill request
-for it is registered in ``mh_ctl`` (two cycles after a carrier abort, a bad or
-stale subframe, a parity error, or an error, output error or late report at
-the ports), or
+A job ends at the first of these events: its deadline passes, a newer
+subframe is stored over the subframe that it waits for, a kill request for it
+is registered in ``mh_ctl`` (two cycles after a carrier abort, a bad subframe,
+a parity error, or an error, output error or late report at the ports), or
 ``mh_crc`` or ``mh_enc`` reports its result. From then on the job passes
 through the stages below, in this order, and each stage ends within the cycles
 given. The table counts only the cycles that ``mh_ctl`` spends itself. The
@@ -783,7 +783,7 @@ on the host are listed beside each stage and added to it.
      - own cycles
      - waits added
    * - deadline sweep
-     - deadline passed
+     - deadline passed, or subframe overwritten
      - kill request
      - N + 1
      - none
@@ -870,15 +870,16 @@ Unit-release stage. The builder searches the finished slots from the one
 after the slot it served last and wraps around, so every other finished slot
 is served at most once ahead of a waiting job, whatever is admitted meanwhile,
 and 3 + (N - 1) x 8 holds, 507 own cycles for N = 64. The proof at two slots
-does not tell the round-robin order from the lowest-first order that it
-replaced; the order is checked at 64 slots in simulation only (``a_release_bound``
-in ``mh_ctl``).
+cannot tell the round-robin order from a lowest-first order, so the order is
+checked at 64 slots in simulation only (``a_release_bound`` in ``mh_ctl``).
 
 Evidence
 ^^^^^^^^
 
 The deadline sweep, kill, unit-release and builder figures are proved for
-N = 2 (Formal proofs, section Results). The writer's 8-cycle step is proved on
+N = 2 (Formal proofs, section Results). The sweep figure is proved and asserted
+(``a_sweep_bound``) for deadlines only. The same sweep finds an overwritten
+subframe, which is neither proved nor asserted. The writer's 8-cycle step is proved on
 ``mh_ctl_cpl`` alone for rings of 2 and 4,096 entries with no bound on the bus,
 and it is asserted in every simulation (``a_write_step`` in ``mh_ctl_cpl``).
 The total is the sum of the stages. No proof counts the whole path of one job. The bounds that
@@ -1398,9 +1399,10 @@ Concurrent requests
   which its event sets it again leaves the bit set.
 * ``DEC_CTRL`` and ``DEC_WATCHDOG`` are read by the decoder when it starts a
   code block, so a write applies to the code blocks started after it.
-* ``HARQ_BASE_LO``, ``HARQ_BASE_HI``, ``HARQ_STRIDE`` and ``HARQ_SIZE`` are
-  read by admission and again by ``mh_harq`` at the start of every code block,
-  so they are changed only while no decode job is in a slot. The stored
+* ``HARQ_STRIDE`` and ``HARQ_SIZE`` are read by admission, and
+  ``HARQ_BASE_LO``, ``HARQ_BASE_HI`` and ``HARQ_STRIDE`` again by ``mh_harq``
+  at the start of every code block, so these registers are changed only while
+  no decode job is in a slot. The stored
   buffers do not move with them, and a retransmission after a change combines
   with what the new address holds, so the host flushes every VALID process
   when it moves the window.
