@@ -879,8 +879,8 @@ Evidence
 The deadline sweep, kill, unit-release and builder figures are proved for
 N = 2 (Formal proofs, section Results). The sweep figure is proved and asserted
 (``a_sweep_bound``) for deadlines only. The same sweep finds an overwritten
-subframe, which is neither proved nor asserted. The writer's 8-cycle step is proved on
-``mh_ctl_cpl`` alone for rings of 2 and 4,096 entries with no bound on the bus,
+subframe, and that case is neither proved nor asserted. The writer's 8-cycle
+step is proved on ``mh_ctl_cpl`` alone for rings of 2 and 4,096 entries with no bound on the bus,
 and it is asserted in every simulation (``a_write_step`` in ``mh_ctl_cpl``).
 The total is the sum of the stages. No proof counts the whole path of one job. The bounds that
 the proofs assume of the other units are shown as follows.
