@@ -66,10 +66,11 @@ module mh_regs
     input  proc_entry_t                     i_cmd_entry,
 
     // decoder settings and parity injection
-    output dec_cfg_t       o_dec_cfg,
-    output logic     [1:0] o_parity_mem,
-    output logic           o_parity_arm,
-    input  logic           i_parity_done,
+    output dec_cfg_t                     o_dec_cfg,
+    output logic                         o_parity_arm,
+    output logic                         o_parity_clear,
+    output logic     [N_PARITY_MEMS-1:0] o_parity_inject,
+    input  logic                         i_parity_done,
 
     // carriers
     output car_cfg_t [N_CARRIERS-1:0]           o_car_cfg,
@@ -208,6 +209,8 @@ module mh_regs
   logic        [  CAR_REG_W-1:0]               w_car_reg;
   logic        [            3:0]               iter_cap_wr;
   logic        [      N_IRQ-1:0]               irq_set;
+  logic        [            1:0]               parity_mem_wr;
+  logic                                        parity_arm_wr;
 
   // the byte offset inside a word is ignored
   logic                                        unused_byte_offset;
@@ -336,7 +339,11 @@ module mh_regs
     irq_set[IRQ_PROC_DONE] = irq_set[IRQ_PROC_DONE] || i_cmd_done;
   end
 
-  assign iter_cap_wr = wmask[0] ? wdata[3:0] : iter_cap_r;
+  assign iter_cap_wr   = wmask[0] ? wdata[3:0] : iter_cap_r;
+
+  // parity injection
+  assign parity_mem_wr = wmask[0] ? wdata[1:0] : parity_mem_r;
+  assign parity_arm_wr = (wmask[8] ? wdata[8] : parity_arm_r) && (parity_mem_wr != PARITY_NONE);
 
   // control registers
   always_ff @(posedge i_clk) begin
@@ -421,9 +428,10 @@ module mh_regs
       end
       if (w_dec_watchdog) watchdog_r <= 20'(merge(32'(watchdog_r), wdata, wmask));
 
+      // a write in the cycle of an injected store still applies
       if (w_parity_inject) begin
-        parity_mem_r <= 2'(merge({23'd0, parity_arm_r, 6'd0, parity_mem_r}, wdata, wmask));
-        parity_arm_r <= wmask[8] ? wdata[8] : parity_arm_r;
+        parity_mem_r <= parity_mem_wr;
+        parity_arm_r <= parity_arm_wr;
       end else if (i_parity_done) begin
         parity_arm_r <= 1'b0;
       end
@@ -612,8 +620,15 @@ module mh_regs
   assign o_cmd_valid = cmd_valid_r;
   assign o_cmd_proc = cmd_proc_r;
   assign o_cmd_op = cmd_op_r;
-  assign o_parity_mem = parity_mem_r;
   assign o_parity_arm = parity_arm_r;
+  assign o_parity_clear = w_parity_inject;
+
+  always_comb begin
+    for (int m = 0; m < N_PARITY_MEMS; m++) begin
+      o_parity_inject[m] = w_parity_inject && parity_arm_wr && (parity_mem_wr == 2'(m));
+    end
+  end
+
   assign o_crc_poly_a = poly_a_r;
   assign o_crc_poly_b = poly_b_r;
   assign o_crc_init_a = init_a_r;
@@ -667,6 +682,15 @@ module mh_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rd_stage_r && rvalid_r));
   a_cmd_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid |-> proc_busy_r);
+  a_parity_none_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parity_arm_r |-> parity_mem_r != PARITY_NONE);
+  a_parity_inject_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_parity_inject));
+  a_parity_inject_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_parity_inject |=> parity_arm_r);
+  a_parity_done_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_parity_done |-> parity_arm_r);
 `endif
 
 endmodule

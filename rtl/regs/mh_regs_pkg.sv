@@ -19,6 +19,13 @@ package mh_regs_pkg;
   localparam int IRQ_UNDERRUN = 3;
   localparam int IRQ_PROC_DONE = 5;
 
+  // PARITY_INJECT memories, 3 names none
+  localparam int N_PARITY_MEMS = 3;
+  localparam logic [1:0] PARITY_STAGING = 2'd0;
+  localparam logic [1:0] PARITY_INPUT = 2'd1;
+  localparam logic [1:0] PARITY_EXTRINSIC = 2'd2;
+  localparam logic [1:0] PARITY_NONE = 2'd3;
+
   // register addresses
   localparam logic [AXIL_ADDR_W-1:0] A_ID = 16'h0000;
   localparam logic [AXIL_ADDR_W-1:0] A_BUILD = 16'h0004;

@@ -38,8 +38,9 @@ module mh_rrec
     output logic            o_seg_legal,
     output seg_t            o_seg,
 
-    // parity
+    // parity; the withdrawal defaults low for benches without the register block
     input  logic              i_parity_inject,
+    input  logic              i_parity_clear = 1'b0,
     output logic              o_parity_injected,
     output logic              o_parity_err_valid,
     output logic [SLOT_W-1:0] o_parity_err_slot,
@@ -390,7 +391,7 @@ module mh_rrec
     end else begin
       rmw_valid_r <= req_valid;
       if (i_parity_inject) inject_arm_r <= 1'b1;
-      else if (rmw_valid_r[0]) inject_arm_r <= 1'b0;
+      else if (i_parity_clear || rmw_valid_r[0]) inject_arm_r <= 1'b0;
     end
   end
 

@@ -17,10 +17,13 @@ module mh_seg
     output seg_t o_seg
 );
 
+  // Admission passes at most 100 resource blocks. E of 256QAM in one code block at more than
+  // 113 would not fit in G_W, so larger requests are not accepted.
+  localparam int RB_MAX = 100;
   localparam int NUM_W = TB_W + 1;
   localparam int DEN_W = 13;
   localparam int STEP_W = $clog2(NUM_W + 1);
-  localparam int GP_W = 14;
+  localparam int GP_W = $clog2(144 * RB_MAX + 1);
   localparam int PROD_W = 19;
   localparam int LIMIT_W = 20;
   localparam logic [NUM_W-1:0] TB_CRC_BITS = NUM_W'(24);
@@ -287,6 +290,9 @@ module mh_seg
   a_legal_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_seg_rsp_valid && o_seg_legal |-> o_seg.c_minus < o_seg.c && o_seg.k_plus <= K_W'(K_MAX));
+  a_num_rb_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seg_valid && o_seg_ready |-> i_seg_num_rb <= RB_W'(RB_MAX));
   a_divisor_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {S_DIV_C, S_DIV_K, S_DIV_E} |-> div_den_r != '0);

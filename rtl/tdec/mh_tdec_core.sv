@@ -24,6 +24,7 @@ module mh_tdec_core
     output logic    [  N_LANES-1:0]         o_wr_bits,
     output logic                            o_parity_error,
     input  logic                            i_inject_ext,
+    input  logic                            i_inject_clear,
     output logic                            o_injected_ext
 );
 
@@ -349,6 +350,13 @@ module mh_tdec_core
   logic    [N_LANES-1:0][EXT_W:0] w_word_r;
   logic    [N_LANES-1:0]          w_bits_r;
   logic                           inject_r;
+  logic                           inject_take;
+  logic                           w_inject_r;
+
+  // The word takes the injection one cycle before it is stored. A withdrawal in the take cycle
+  // leaves the word clean, and one in the store cycle meets the injected write, which keeps its
+  // flipped parity.
+  assign inject_take = i_wr.valid && !i_flush && inject_r && !i_inject_clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) w_r.valid <= 1'b0;
@@ -364,18 +372,23 @@ module mh_tdec_core
           hard = hard | lane_hard[j];
         end
       end
-      w_word_r[b] <= {(^ext) ^ (inject_r && b == 0), ext};
+      w_word_r[b] <= {(^ext) ^ (inject_take && b == 0), ext};
       w_bits_r[b] <= hard && active[b];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) inject_r <= 1'b0;
-    else if (i_inject_ext) inject_r <= 1'b1;
-    else if (i_wr.valid) inject_r <= 1'b0;
+    if (!i_rst_n) begin
+      inject_r   <= 1'b0;
+      w_inject_r <= 1'b0;
+    end else begin
+      w_inject_r <= inject_take;
+      if (i_inject_ext) inject_r <= 1'b1;
+      else if (i_inject_clear || inject_take) inject_r <= 1'b0;
+    end
   end
 
-  assign o_injected_ext = w_r.valid && w_word_r[0][EXT_W] != ^w_word_r[0][EXT_W-1:0];
+  assign o_injected_ext = w_inject_r;
 
   mh_ram_1r1w #(
       .WIDTH(EXT_WORD_W),
@@ -407,6 +420,8 @@ module mh_tdec_core
   a_write_banks_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr.valid |-> wr_bank_hit == N_LANES_MAX'(active));
+  a_inject_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_inject_r |-> w_r.valid);
   a_trained_before_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b1_r.valid && b1_r.first && !b1_r.seg |-> !(r3_capture_r && r3_slot_r == b1_r.trained_slot));

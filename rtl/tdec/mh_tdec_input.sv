@@ -14,6 +14,7 @@ module mh_tdec_input
     input  dec_beat_t                                            i_dec,
     input  logic                                                 i_dec_restart,
     input  logic                                                 i_inject,
+    input  logic                                                 i_inject_clear = 1'b0,
     output logic                                                 o_injected,
     input  logic                                                 i_kill_valid,
     input  logic      [     SLOT_W-1:0]                          i_kill_slot,
@@ -220,7 +221,7 @@ module mh_tdec_input
     end else begin
       def_valid_r <= data_beat && def_set;
       if (i_inject) inject_r <= 1'b1;
-      else if (o_injected) inject_r <= 1'b0;
+      else if (i_inject_clear || o_injected) inject_r <= 1'b0;
 
       if (store) begin
         if (i_dec.last) begin

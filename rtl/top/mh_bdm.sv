@@ -93,8 +93,9 @@ module mh_bdm
   logic cmd_done;
   proc_entry_t cmd_entry;
   dec_cfg_t dec_cfg;
-  logic [1:0] parity_mem;
   logic parity_arm;
+  logic parity_clear;
+  logic [mh_regs_pkg::N_PARITY_MEMS-1:0] parity_inject;
   logic parity_done;
   car_cfg_t [N_CARRIERS-1:0] car_cfg;
   logic [N_CARRIERS-1:0] car_enable;
@@ -269,21 +270,11 @@ module mh_bdm
     for (int c = 0; c < N_CARRIERS; c++) car_enable[c] = car_cfg[c].enable;
   end
 
-  // parity injection: one arm pulse per request, done when the memory used it
-  logic inject_sent_r;
-  logic inject_pulse;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) inject_sent_r <= 1'b0;
-    else inject_sent_r <= parity_arm;
-  end
-
-  assign inject_pulse = parity_arm && !inject_sent_r;
-  assign rrec_parity_inject = inject_pulse && (parity_mem == 2'd0);
-  assign inject_input = inject_pulse && (parity_mem == 2'd1);
-  assign inject_ext = inject_pulse && (parity_mem == 2'd2);
-  assign parity_done = rrec_parity_injected || injected_input || injected_ext
-      || (inject_pulse && (parity_mem == 2'd3));
+  // parity injection
+  assign rrec_parity_inject = parity_inject[mh_regs_pkg::PARITY_STAGING];
+  assign inject_input = parity_inject[mh_regs_pkg::PARITY_INPUT];
+  assign inject_ext = parity_inject[mh_regs_pkg::PARITY_EXTRINSIC];
+  assign parity_done = rrec_parity_injected || injected_input || injected_ext;
 
   mh_regs #(
       .ENABLE_256QAM(ENABLE_256QAM),
@@ -337,8 +328,9 @@ module mh_bdm
       .i_cmd_done(cmd_done),
       .i_cmd_entry(cmd_entry),
       .o_dec_cfg(dec_cfg),
-      .o_parity_mem(parity_mem),
       .o_parity_arm(parity_arm),
+      .o_parity_clear(parity_clear),
+      .o_parity_inject(parity_inject),
       .i_parity_done(parity_done),
       .o_car_cfg(car_cfg),
       .o_car_abort(car_abort),
@@ -599,6 +591,7 @@ module mh_bdm
       .o_seg_legal(seg_legal),
       .o_seg(seg),
       .i_parity_inject(rrec_parity_inject),
+      .i_parity_clear(parity_clear),
       .o_parity_injected(rrec_parity_injected),
       .o_parity_err_valid(rrec_parity_err_valid),
       .o_parity_err_slot(rrec_parity_err_slot),
@@ -710,6 +703,7 @@ module mh_bdm
       .o_err_reason(err_reason),
       .i_inject_input(inject_input),
       .i_inject_ext(inject_ext),
+      .i_inject_clear(parity_clear),
       .o_injected_input(injected_input),
       .o_injected_ext(injected_ext),
       .i_kill_valid(kill_valid),
@@ -964,6 +958,26 @@ module mh_bdm
     a_w_hold :
     assert property (p_hold(w_valid[r], w_ready[r], {w_data[r], w_strb[r], w_last[r]}, 1'b0));
   end
+
+  // Parity injections held by the three memories, rebuilt from their ports. A memory that stored
+  // flipped parity after a withdrawal fails a_parity_stored_held.
+  logic [mh_regs_pkg::N_PARITY_MEMS-1:0] parity_held_r;
+  logic [mh_regs_pkg::N_PARITY_MEMS-1:0] parity_stored;
+
+  assign parity_stored = {injected_ext, injected_input, rrec_parity_injected};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) parity_held_r <= '0;
+    else if (parity_clear) parity_held_r <= parity_inject;
+    else parity_held_r <= parity_held_r & ~parity_stored;
+  end
+
+  a_parity_stored_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parity_stored & ~parity_held_r) == '0);
+  a_parity_one_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(parity_held_r));
+  a_parity_arm_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parity_arm == |parity_held_r);
 `endif
 
 endmodule

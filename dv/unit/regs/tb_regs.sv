@@ -53,8 +53,9 @@ module tb_regs;
   logic cmd_done;
   proc_entry_t cmd_entry;
   dec_cfg_t dec_cfg;
-  logic [1:0] parity_mem;
   logic parity_arm;
+  logic parity_clear;
+  logic [2:0] parity_inject;
   logic parity_done;
   car_cfg_t [3:0] car_cfg;
   logic [3:0] car_abort;
@@ -134,8 +135,9 @@ module tb_regs;
       .i_cmd_done(cmd_done),
       .i_cmd_entry(cmd_entry),
       .o_dec_cfg(dec_cfg),
-      .o_parity_mem(parity_mem),
       .o_parity_arm(parity_arm),
+      .o_parity_clear(parity_clear),
+      .o_parity_inject(parity_inject),
       .i_parity_done(parity_done),
       .o_car_cfg(car_cfg),
       .o_car_abort(car_abort),
@@ -308,8 +310,8 @@ module tb_regs;
   end
 
   // one-cycle event pulses, driven on the falling edge: 0 job, 1 crc fail, 2 killed,
-  // 3 code block, 4 command done, 5 parity injected
-  int pulse_req[6] = '{0, 0, 0, 0, 0, 0};
+  // 3 code block, 4 command done
+  int pulse_req[5] = '{0, 0, 0, 0, 0};
 
   always @(negedge i_clk) begin
     stat_job <= pulse_req[0] > 0;
@@ -317,14 +319,63 @@ module tb_regs;
     stat_killed <= pulse_req[2] > 0;
     stat_cb <= pulse_req[3] > 0;
     cmd_done <= pulse_req[4] > 0;
-    parity_done <= pulse_req[5] > 0;
-    for (int k = 0; k < 6; k++) if (pulse_req[k] > 0) pulse_req[k]--;
+    for (int k = 0; k < 5; k++) if (pulse_req[k] > 0) pulse_req[k]--;
   end
 
   task automatic pulse(input int which);
     pulse_req[which]++;
     while (pulse_req[which] != 0) @(posedge i_clk);
     @(posedge i_clk);
+  endtask
+
+  // Stand-ins for the staging, decoder input and extrinsic memories. Each holds an injection
+  // from its hand-over until the register withdraws it or a write of that memory stores it.
+  // store_on_write makes a memory write in the cycle in which a register write applies.
+  logic [2:0] held;
+  logic [2:0] store_req = '0;
+  logic [2:0] store_on_write = '0;
+  logic [2:0] store;
+  int used[3] = '{0, 0, 0};
+
+  assign store = store_req | (parity_clear ? store_on_write : 3'b000);
+  assign parity_done = |(held & store);
+
+  always @(posedge i_clk) begin
+    for (int m = 0; m < 3; m++) begin
+      if (i_rst_n && held[m] && store[m]) used[m]++;
+      if (!i_rst_n) held[m] <= 1'b0;
+      else if (parity_inject[m]) held[m] <= 1'b1;
+      else if (parity_clear || store[m]) held[m] <= 1'b0;
+    end
+    if (i_rst_n && (parity_arm !== |held)) begin
+      errors++;
+      $display("ERROR cycle %0d: parity arm %b with memories holding %b", cycle, parity_arm, held);
+    end
+    if (i_rst_n && !$onehot0(held)) begin
+      errors++;
+      $display("ERROR cycle %0d: memories holding %b", cycle, held);
+    end
+  end
+
+  task automatic store_in(input int m);
+    @(negedge i_clk);
+    store_req[m] = 1'b1;
+    @(negedge i_clk);
+    store_req[m] = 1'b0;
+  endtask
+
+  task automatic parity_write(input logic [31:0] data, input logic [3:0] strb = 4'hF,
+                              input int store_mem = -1);
+    store_on_write = (store_mem >= 0) ? 3'(1 << store_mem) : 3'b000;
+    axil_write(16'h0078, data, strb);
+    store_on_write = '0;
+  endtask
+
+  task automatic expect_parity(input string what, input logic [2:0] want_held,
+                               input logic [31:0] want_read, input int want_used[3]);
+    check({what, ": held"}, 32'(held), 32'(want_held));
+    for (int m = 0; m < 3; m++) check($sformatf("%s: used %0d", what, m), used[m], want_used[m]);
+    expect_read(16'h0078, want_read);
   endtask
 
   logic [31:0] value;
@@ -444,6 +495,8 @@ module tb_regs;
       logic [31:0] want;
       axil_write(rw_regs[i].addr, 32'hFFFF_FFFF);
       want = rw_regs[i].rw_mask;
+      // memory 3 arms nothing
+      if (rw_regs[i].addr == 16'h0078) want = 32'h3;
       expect_read(rw_regs[i].addr, want);
       axil_write(rw_regs[i].addr, 32'h0);
       want = 32'h0;
@@ -646,12 +699,74 @@ module tb_regs;
     check("cmd op flush", 32'(cmd_op), 32'd1);
     pulse(4);
 
-    // parity inject arm clears after use
-    axil_write(16'h0078, 32'h0000_0102);
-    check("parity arm", 32'(parity_arm), 32'd1);
-    check("parity mem", 32'(parity_mem), 32'd2);
-    pulse(5);
-    expect_read(16'h0078, 32'h0000_0002);
+    // parity injection: arm, then a write of the named memory stores it
+    parity_write(32'h0000_0000);
+    used = '{0, 0, 0};
+    parity_write(32'h0000_0102);
+    expect_parity("arm extrinsic", 3'b100, 32'h0000_0102, '{0, 0, 0});
+    store_in(1);
+    expect_parity("store in another memory", 3'b100, 32'h0000_0102, '{0, 0, 0});
+    store_in(2);
+    expect_parity("stored", 3'b000, 32'h0000_0002, '{0, 0, 1});
+    store_in(2);
+    expect_parity("store with nothing held", 3'b000, 32'h0000_0002, '{0, 0, 1});
+
+    // cancel
+    parity_write(32'h0000_0101);
+    expect_parity("arm input", 3'b010, 32'h0000_0101, '{0, 0, 1});
+    parity_write(32'h0000_0001);
+    expect_parity("cancel", 3'b000, 32'h0000_0001, '{0, 0, 1});
+    store_in(1);
+    expect_parity("store after cancel", 3'b000, 32'h0000_0001, '{0, 0, 1});
+
+    // move to another memory and to memory 3
+    parity_write(32'h0000_0100);
+    parity_write(32'h0000_0102);
+    expect_parity("move staging to extrinsic", 3'b100, 32'h0000_0102, '{0, 0, 1});
+    store_in(0);
+    expect_parity("store in the old memory", 3'b100, 32'h0000_0102, '{0, 0, 1});
+    store_in(2);
+    expect_parity("store in the new memory", 3'b000, 32'h0000_0002, '{0, 0, 2});
+    parity_write(32'h0000_0101);
+    parity_write(32'h0000_0103);
+    expect_parity("move to memory 3", 3'b000, 32'h0000_0003, '{0, 0, 2});
+    parity_write(32'h0000_0103);
+    expect_parity("memory 3 from idle", 3'b000, 32'h0000_0003, '{0, 0, 2});
+
+    // a re-arm of the same memory leaves one injection
+    parity_write(32'h0000_0100);
+    parity_write(32'h0000_0100);
+    expect_parity("re-arm", 3'b001, 32'h0000_0100, '{0, 0, 2});
+    store_in(0);
+    store_in(0);
+    expect_parity("two stores after a re-arm", 3'b000, 32'h0000_0000, '{1, 0, 2});
+
+    // register writes in the cycle of the injected write: the store keeps its injection and the
+    // write applies after it
+    parity_write(32'h0000_0101);
+    parity_write(32'h0000_0100, 4'hF, 1);
+    expect_parity("move with the store", 3'b001, 32'h0000_0100, '{1, 1, 2});
+    parity_write(32'h0000_0000, 4'hF, 0);
+    expect_parity("cancel with the store", 3'b000, 32'h0000_0000, '{2, 1, 2});
+    parity_write(32'h0000_0102);
+    parity_write(32'h0000_0102, 4'hF, 2);
+    expect_parity("re-arm with the store", 3'b100, 32'h0000_0102, '{2, 1, 3});
+    store_in(2);
+    expect_parity("store after a re-arm with the store", 3'b000, 32'h0000_0002, '{2, 1, 4});
+    parity_write(32'h0000_0101);
+    parity_write(32'h0000_0100, 4'hF, 0);
+    expect_parity("store in a memory that holds nothing", 3'b001, 32'h0000_0100, '{2, 1, 4});
+
+    // byte 1 not strobed keeps bit 8 as it reads in the cycle of the write
+    parity_write(32'h0000_0102, 4'b0001);
+    expect_parity("move without byte 1", 3'b100, 32'h0000_0102, '{2, 1, 4});
+    parity_write(32'h0000_0000, 4'b0010);
+    expect_parity("cancel without byte 0", 3'b000, 32'h0000_0002, '{2, 1, 4});
+    parity_write(32'h0000_0101);
+    parity_write(32'h0000_0000, 4'b0001, 1);
+    expect_parity("byte 0 only with the store", 3'b001, 32'h0000_0100, '{2, 2, 4});
+    parity_write(32'h0000_0000);
+    expect_parity("cancel", 3'b000, 32'h0000_0000, '{2, 2, 4});
 
     // statistics
     repeat (5) pulse(0);

@@ -55,7 +55,13 @@ def main():
         for m in range(4):
             for rb in (1, 2, 15, 50, 75, 100):
                 cases.append((tb, m, rb))
-        # E exactly at the repetition limit, and one step above it
+    # every allocation up to the 100 resource blocks that the unit accepts, with one code block
+    # at the largest K (the largest E) and with several code blocks
+    for rb in range(101):
+        for m in range(4):
+            for tb in (6120, 6096, 24_496, 75_376):
+                cases.append((tb, m, rb))
+    # E exactly at the repetition limit, and one step above it
     for tb, m, rb in ((32, 0, 20), (32, 1, 10), (32, 3, 5), (80, 2, 12), (152, 3, 15),
                       (272, 0, 100), (32, 0, 24), (80, 3, 10)):
         cases.append((tb, m, rb))

@@ -137,6 +137,20 @@ module tb_seg;
     seg_num_rb = '0;
     repeat (4) @(posedge i_clk);
     i_rst_n <= 1'b1;
+
+    // +over_range sends 101 resource blocks, which a_num_rb_range in mh_seg must stop
+    if ($test$plusargs("over_range")) begin
+      @(posedge i_clk);
+      seg_valid <= 1'b1;
+      seg_tb_size <= TB_W'(6120);
+      seg_modulation <= MOD_256QAM;
+      seg_num_rb <= RB_W'(101);
+      @(posedge i_clk);
+      seg_valid <= 1'b0;
+      repeat (MAX_CYCLES) @(posedge i_clk);
+      $display("TEST FAILED: 101 resource blocks accepted");
+      $finish;
+    end
     open_vectors("seg_vectors.txt");
     forever begin
       if (!read_vector(v)) break;
