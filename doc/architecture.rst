@@ -666,6 +666,18 @@ reason of this list: ABORTED, FRONT_END_ERROR, PARITY_ERROR of the staging
 memory, the decoder's report, OUTPUT_ERROR, LATE. The kill path then sends one
 kill per cycle, lowest slot first.
 
+``PARITY_INJECT`` is decoded in mh_regs. In the cycle of a register write,
+mh_regs raises a withdrawal to the staging memory of mh_rrec and to the decoder
+input and extrinsic memories of mh_tdec, and hands the new injection, if any,
+to the memory named. Each memory keeps the injection in one flip-flop until its
+next write, which stores the flipped parity bit and reports the store to
+mh_regs, where bit 8 clears. Because the withdrawal and the hand-over reach
+every memory in the cycle of the register write, bit 8 and the held injection
+agree in every cycle. The extrinsic memory takes the injection into its write
+register one cycle before the word is written. A withdrawal in that cycle
+leaves the word clean, and one in the cycle of the write leaves the write with
+its flipped parity, as in the other two memories.
+
 Besides the kill event, mh_ctl gives every unit the killed state of each slot
 (``o_killed``). A slot is shown killed from the cycle its kill goes out until
 a new job is admitted into it, and mh_ctl admits a new job only after the

@@ -1241,7 +1241,7 @@ carrier (0 to 3).
      - ``PARITY_INJECT``
      - RW
      - 0
-     - bits 1:0 memory (0 staging, 1 decoder input, 2 extrinsic, 3 none), bit 8 arm; the next write to that memory stores flipped parity, then bit 8 clears; with memory 3 written while bit 8 reads 0, bit 8 clears at once (Concurrent requests)
+     - bits 1:0 memory (0 staging, 1 decoder input, 2 extrinsic, 3 none), bit 8 armed. A write with bit 8 set arms one injection in memory 0, 1 or 2, and the next write of that memory stores flipped parity and clears bit 8. Memory 3 arms nothing (Concurrent requests).
    * - 0x0080 + 0x20*c
      - ``CAR_CTRL``
      - RW, W1S
@@ -1404,15 +1404,18 @@ Concurrent requests
   buffers do not move with them, and a retransmission after a change combines
   with what the new address holds, so the host flushes every VALID process
   when it moves the window.
-* A write that takes ``PARITY_INJECT`` bit 8 from 0 to 1 hands one injection
-  to the memory named in bits 1:0, which holds it until its next write. A
-  later write of bit 8 to 0 or of another memory neither cancels nor moves a
-  held injection, and bit 8 clears when any held injection is stored. A write
-  in the cycle in which the block clears bit 8 keeps the written value of bit
-  8 (the old value when byte 1 is not strobed), so bit 8 can read 1 with no
-  injection held until the host writes it to 0. A write of 1 while bit 8
-  reads 1 hands over nothing. The host therefore arms one injection at a time
-  and waits for bit 8 to clear before it writes the register again.
+* Every write of ``PARITY_INJECT`` withdraws the injection that any memory
+  holds. If bit 8 of the written value is 1 and bits 1:0 name memory 0, 1 or
+  2, the write then arms exactly one injection in that memory, which holds it
+  until its next write. Where byte 0 or byte 1 is not strobed, the field keeps
+  the value that it reads before the write. A write of bit 8 to 0 therefore
+  cancels the injection, a write that names another memory moves it, and a
+  second write that names the same memory leaves one injection. A write that
+  names memory 3 arms nothing and leaves bit 8 at 0. Bit 8 reads 1 exactly
+  while a memory holds an injection.
+* A write of ``PARITY_INJECT`` in the cycle in which a memory stores its
+  injection leaves that store with flipped parity, and the register write
+  then applies as above, so a written 1 arms a new injection.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
   fetch. It must stay below ``2^(n+1)`` and at most the ring size ahead of
   ``DESC_CONS``. Other values are not checked and make the block read entries

@@ -286,7 +286,7 @@ and not every unit has a routed layout.
   kill request can wait 80 cycles rather than N + 4 = 68; the completion
   builder serves round-robin, which the two-slot proofs cannot tell from
   the old lowest-first order (`doc/interface.rst`, Completion bound).
-- The default arm of the state decode of `mh_seg` (line 171) was not reached
+- The default arm of the state decode of `mh_seg` (line 174) was not reached
   in the last `make coverage`, so mh_rrec shows 99.8 % of lines. The arm is
   defensive, as are the excluded default arms of `mh_rrec`, but it is not
   excluded, and why the merged data of the coverage round reached it and this
@@ -343,13 +343,15 @@ and not every unit has a routed layout.
   review row C21) have had no review by anyone outside their design. The
   delay line has no reset and its output is ignored for 1,200 cycles after
   reset; no reset check from X has run on an mh_idft netlist.
-- `PARITY_INJECT` cannot cancel an injection: `parity_cancel` fails, because
-  a write of bit 8 to 0, or of memory 3, keeps the injection that a memory
-  already holds, and memory 3 written over an armed register leaves bit 8
-  reading 1. A re-arm written in the cycle of the injected write leaves bit 8
-  reading 1 with no injection held. The specification states these outcomes
-  of the RTL (Concurrent requests, design review row C23); the case stays as
-  the record of the missing cancel.
+- A `PARITY_INJECT` write in the cycle in which a memory stores its
+  injection has run only against the stand-in memories of `make unit T=regs`.
+  No top-level case can time that cycle, and the unit tests of mh_rrec and
+  mh_tdec leave the withdrawal input at its default of 0.
+- `make coverage`, `.ci/run`, `make mutants` and the unit synthesis of
+  mh_regs, mh_rrec and mh_tdec have not run since `PARITY_INJECT` withdraws
+  its injection on every write and `mh_seg` asserts its range. The coverage
+  and `.ci/run` figures above still count `parity_cancel` as a known failure
+  and do not include the four `c_parity_*` cover points.
 - `make synth UNIT=mh_tdec`, `make synth-whole` and the layouts of mh_harq
   and mh_tdec_input were not run again after the last changes of mh_tdec_input
   and mh_harq_fetch (design review C27 and C28); `make synth
@@ -369,8 +371,11 @@ and not every unit has a routed layout.
   `abort_retx_combined`, `late_decoding`, random traffic). `abort_after_block`
   shows that a block decoded before an abort is counted. The specification
   does not say how a kill that races the end of a block is counted.
-- `mh_seg` used alone computes a wrong G' for 114 resource blocks or more,
-  because `gp_r` has 14 bits; `mh_ctl_admit` never sends more than 100.
+- `mh_seg` accepts at most 100 resource blocks, the most that `mh_ctl_admit`
+  sends, because above 113 the E of a single 256QAM code block would not fit
+  its 17-bit field. Its assertion `a_num_rb_range` is seen to fire only in
+  `make unit T=seg PLUSARGS=+over_range`, a run that must end in that
+  assertion and is not part of `make test`.
 - The inverse DFT's twiddle unit gives the nearest value of the 2^-14 grid in
   57 % of phases (largest error 1.01 LSB, mean +0.24 LSB) because of its
   quarter-wave table at 2^-15 and the double rounding; the unit test bounds it.
