@@ -66,6 +66,11 @@ The specification is `doc/interface.rst`, the design is described in
   read and completion write errors, and output write errors of jobs with two
   and three code blocks on the first, a middle and the last burst, also
   beside a job on another carrier (`output_error_*`).
+- `PARITY_INJECT` holds at most one injection, and every write withdraws it
+  before it arms the memory named. `parity_cancel` writes bit 8 back to 0 in
+  each memory and moves an arm to memory 3, and the jobs that follow pass.
+  `make unit T=regs` also moves injections between memories and writes the
+  register in the cycle of a store.
 - The statistics counters (`STAT_JOBS`, `STAT_CRC_FAIL`, `STAT_KILLED`,
   `STAT_CB`), the `CAR_STATUS` overrun bit, the interrupt causes and the
   completion's noise and timing estimates checked against the model.
