@@ -6,7 +6,8 @@ choose: python3 scripts/mutants.py choose <file> <line> <old op> <new op> <test>
 run:    python3 scripts/mutants.py run [-j N] [--single] [id ...]
 prune:  python3 scripts/mutants.py prune
 eqy:    python3 scripts/mutants.py eqy <id> <module>
-induct: python3 scripts/mutants.py induct <id> <module> [--seq N] [--deep] [--no-struct] [--param P=V]
+induct: python3 scripts/mutants.py induct <id> <module> [--seq N] [--deep] [--no-struct] [--map-only]
+        [--param P=V]
 sby:    python3 scripts/mutants.py sby <id> <module> [--seq N] [--engine E] [--lemma-engine E]
         [--differs R] [--ignore O]
 prove:  python3 scripts/mutants.py prove [id ...]   (every proof of dv/mutants_equivalent.txt)
@@ -38,7 +39,10 @@ EQUIVALENT = ROOT / "dv" / "mutants_equivalent.txt"
 FIELDS = ["id", "kind", "origin", "file", "line", "old", "new", "test"]
 HEADER = [
     "# deliberate test bugs, one line each: a row is applied to a copy of the design, never to the product",
-    "# origin: drawn (shuf with a fixed random source) or chosen:<error path or invariant>",
+    "# origin: drawn (shuf with a fixed random source), chosen:<error path or invariant> or restored:<id>",
+    "# restored:<id> is the fault of row <id>, which left with its line, put on the line that now does its job;",
+    "# rows 159 and 161 hold the faults of rows 151 and 146 in the same way, and the fault of row 43 (the",
+    "# power-of-two check of mh_bus_arb inverted) has no row because every copy with it stops at elaboration",
     "# make mutants builds one copy per test in which each row sits behind its own run-time select",
     "# (mh_mutant_pkg::select == id, set by +mutant=<id>); a row that cannot be put behind a select",
     "# with the same meaning gets a copy of its own",
@@ -1233,9 +1237,12 @@ def induct(args):
         # the module that holds the fault is elaborated on both sides
         faulty = set(re.findall(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.MULTILINE))
         params += "".join(f" --blackboxed-module {name}" for name in sorted(modules - {args.top} - faulty))
+    # with map_only the memories become flip-flops without their output registers first merged
+    # into read ports, because a write port past the end changes that merge and so the names
+    memory = "memory_collect\nmemory_map" if args.map_only else "memory"
     read = "read_slang {files} --top {top} {params} -D SYNTHESIS\n" \
-           "hierarchy -top {top}\nproc\nexpose -evert t:mh_*\nflatten\nmemory\nopt_clean\nrename {top} {name}\n" \
-           "design -stash {name}\n"
+           "hierarchy -top {top}\nproc\nexpose -evert t:mh_*\nflatten\n" + memory + "\nopt_clean\n" \
+           "rename {top} {name}\ndesign -stash {name}\n"
     # internal signals that differ by design, compared only through what they drive
     blacklist = ""
     if args.blacklist:
@@ -1504,7 +1511,7 @@ PROVERS = {"eqy": eqy, "induct": induct, "sby": sby}
 
 def prove(args):
     """Rerun the proofs of dv/mutants_equivalent.txt: each line is id, module, prover[:options]
-    and the reason; options are no-struct, deep, seq=N, blacklist=a+b and P=V, and for sby also
+    and the reason; options are no-struct, deep, map-only, seq=N, blacklist=a+b and P=V, and for sby also
     reset, differs=a+b, ignore=a+b, engine=e and lemma-engine=e (words joined by +)."""
     failed = []
     for line in EQUIVALENT.read_text().splitlines():
@@ -1515,14 +1522,16 @@ def prove(args):
             continue
         name, _, options = how.partition(":")
         sub = argparse.Namespace(id=row_id, top=top, seq=4, param=[], deep=False, no_struct=False,
-                                 blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla", reset=False,
-                                 lemma_engine=None)
+                                 map_only=False, blacklist=[], differs=[], ignore=[], engine="smtbmc bitwuzla",
+                                 reset=False, lemma_engine=None)
         for option in filter(None, options.split(",")):
             key, _, value = option.partition("=")
             if key == "no-struct":
                 sub.no_struct = True
             elif key == "deep":
                 sub.deep = True
+            elif key == "map-only":
+                sub.map_only = True
             elif key == "seq":
                 sub.seq = int(value)
             elif key == "blacklist":
@@ -1582,6 +1591,8 @@ def main():
     i.add_argument("--seq", type=int, default=4)
     i.add_argument("--param", action="append", default=[], help="NAME=VALUE for the top module")
     i.add_argument("--deep", action="store_true", help="elaborate the submodules too")
+    i.add_argument("--map-only", action="store_true",
+                   help="memories mapped to flip-flops without merging their output registers")
     i.add_argument("--blacklist", action="append", default=[], help="internal signal left unpaired")
     i.add_argument("--no-struct", action="store_true",
                    help="no structural merging, which pairs cells whose inputs differ by the fault")
