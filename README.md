@@ -116,7 +116,7 @@ The specification is `doc/interface.rst`, the design is described in
   step on `mh_ctl_cpl` alone for rings of 2 and 4,096 entries with no bound on
   the bus (`dv/formal/README.rst`). The HARQ
   protocol models run in rumur.
-- 149 deliberate one-line faults across every unit, run as a mutant schema
+- 159 deliberate one-line faults across every unit, run as a mutant schema
   (each row behind its own run-time select in a copy of the design).
 - Layouts of `mh_bus`, `mh_crc`, `mh_harq` and `mh_eq`, and of the decoder's
   `mh_tdec_input` and `mh_tdec_setup` laid out alone, with the stock flow to
@@ -220,14 +220,14 @@ taken while other builds shared the cores, so their run times say little.
 | Kill of 64 waiting jobs, 120-cycle memory | | last completion 2,040 cycles after the abort | `make unit T=ctl` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
-| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 149 rows (127 drawn, 22 chosen): 131 caught by their test, 18 proved equivalent (4 with eqy, 7 with Yosys induction, 7 with SymbiYosys miters), none surviving and none waived | `make mutants`, `make mutants-eqy` |
+| Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (127 drawn, 22 chosen, 10 restored): 139 caught by their test, 20 proved equivalent (5 with eqy, 8 with Yosys induction, 7 with SymbiYosys miters), none surviving and none waived | `make mutants` and `make mutants-eqy` for rows 1 to 162, `scripts/mutants.py run` and `prove` with the ids of rows 163 to 172 for those rows |
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 100 % of lines and branches except mh_rrec at 99.8 % of lines (586 of 587), all 82 cover points hit, on this revision's RTL, as the test step of `.ci/run` (94 tests passed; the known failure `parity_cancel` leaves no coverage data and is left out of the figures) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +477 ps with 286,097 cells, 26,949 flip-flops and 277 macros on this round's RTL (+472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64, and 371,638 cells, 45,326 flip-flops and 273 macros before that); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +607 ps with 20,227 cells and mh_ctl +378 ps with 108,389 cells (worst paths from `i_fe_job_ready` to its dispatch flags), both after output write errors became kill requests; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_ctl +565 ps, into mh_idft +1,249 ps, no failing endpoint; 1,338,014 cells, 154,245 flip-flops, 479 macros, 623,622 µm²; 16 minutes and 4.5 GB in OpenSTA; unbuffered reset path +189 ps into mh_ctl; linked with the mh_crc netlist from before the C27 change of mh_crc | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met, every net routed and no DRC violation: mh_bus (setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells), mh_crc (+199.6 and +15.5 ps, 23,049 cells, 7 macros, on the RTL before output write errors became kills), mh_harq (+309.5 and +9.8 ps, 42,872 cells, 13 macros), mh_eq (+629.5 and +1.6 ps, 43,636 cells), and the decoder's sub-modules mh_tdec_input (+250.4 and +4.0 ps, 5,648 cells, 12 macros, before its C27 change) mh_tdec_setup (+1,002.9 and +12.7 ps, 3,561 cells) mh_tdec_seq (+363.7 and +12.1 ps, 26,676 cells, four lanes) mh_tdec_hard (+448.9 and +27.9 ps, 22,682 cells, one lane) and mh_tdec_core (+174.9 and +25.3 ps, 48,691 cells, 15 macros, two lanes); the reduced mh_fft (+360.8 and +16.0 ps, 33,552 cells, 17 macros, two of five stage pairs); and the reduced mh_idft (+194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB, second run, after a 9.2 ps hold miss in the first); the other units and sub-modules not finished (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, and those of mh_chest, mh_harq and mh_rrec printed the same lines as the RTL run, every cycle number included, before this round's later test changes (the mh_harq and mh_rrec unit tests now read internal signals and do not build on their netlists); a top-level test equal to the RTL run on the netlists of ten units, `output_error` on those of mh_crc and mh_ctl after output write errors became kills (mh_crc before its C27 change); the unit tests of mh_crc and mh_ctl on their netlists differ from the RTL run in cycle numbers only, because their testbenches share the simulator's random generator; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 62 minutes on the previous revision (82 tests); not run again on this revision, whose eight-core run took 125 processor minutes against 102 on the previous one | `.ci/run` |
-| `.ci/run` on eight cores (`JOBS=6`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 32 minutes (125 processor minutes) on the shared machine with two to four layouts routing beside it: formal 6.9 beside the static checks, `make coverage` 31.8 (94 passed, 0 failed, one known failure), `make mutants` 8.5 beside it (131 caught, 18 proved, none surviving) | `.ci/run` |
+| `.ci/run` on eight cores (`JOBS=6`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 32 minutes (125 processor minutes) on the shared machine with two to four layouts routing beside it: formal 6.9 beside the static checks, `make coverage` 31.8 (94 passed, 0 failed, one known failure), `make mutants` 8.5 beside it (rows 1 to 162, 131 caught, 18 proved, none surviving) | `.ci/run` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
@@ -297,7 +297,20 @@ and not every unit has a routed layout.
   rrec_order`); the `mh_harq_comb` case of a killed slot's block at its input
   drives the unit from its testbench, and whether `mh_rrec` can produce it at
   the top level is not shown (`dv/cover/README.rst`).
-- No mutant row survives, but seven equivalences rest on Yosys
+- Rows 2, 10, 13 to 15, 28, 43, 119, 127, 131, 146, 149 and 151 are not in
+  the mutant table. Row 43 (the power-of-two check of `mh_bus_arb` inverted)
+  has no place there because every copy with its fault stops at elaboration,
+  and the others left when their lines were rewritten. New draws for the same
+  units (rows 31 to 35, 154 to 157 and 160) and chosen rows on the same paths
+  (rows 158, 159, 161 and 162) were added in their place. Rows 163 to 172
+  restore the faults of rows 2, 10, 13, 14, 15, 28, 119, 127, 131 and 149, each
+  on the line that now does its job, and rows 159 and 161 hold those of rows
+  151 and 146 in the same way. Where the job moved to other logic, the fault
+  follows it: row 164 stops a queued `mh_idft` symbol from counting as live
+  where row 10 stopped its entry from being marked valid, and row 169 tests the
+  killed flags of the other slots where row 119 compared the one slot of the
+  drop mark.
+- No mutant row survives, but eight equivalences rest on Yosys
   `equiv_induct` and seven on SymbiYosys k-induction miters
   (`scripts/mutants.py sby`) rather than eqy or mcy, because eqy treats every
   matched register as a free input and cannot express a difference that
@@ -312,8 +325,14 @@ and not every unit has a routed layout.
   under the order between the decoder's sequencer and datapath
   (`doc/architecture.rst`, Turbo decoder), which `mh_tdec` asserts in every decoder
   test except in the first cycle of a reset during a block. `make
-  mutants-eqy` reruns all 18 proofs outside CI (24 minutes on a shared
-  machine, 14 of them for row 107 at two engines). `scripts/mutants.py` has grown
+  mutants-eqy` reruns all 20 proofs outside CI (24 minutes on a shared
+  machine for the 18 proofs of rows 1 to 162, 14 of them for row 107 at two
+  engines, and 27 minutes for rows 167 and 171). Row 171 is proved with its
+  memories mapped to flip-flops before any register is merged into a read
+  port. With the usual mapping `equiv_induct` leaves it unproved, because its
+  write past the last job slot changes that merge and with it the names of the
+  registers to be paired, and eqy stops on a conflicting match of an unrelated
+  signal (`push_entry`). `scripts/mutants.py` has grown
   to about 1,600 lines, with its own expression parser for the mutant schema.
 - Random seeds beyond the ten of `make test` ran once each. On this
   revision's RTL random_7 to random_16 and random_enc_3 to random_enc_9 passed
