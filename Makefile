@@ -14,6 +14,8 @@ TOP_PARAMS ?=
 # rows, and keep -O1, as does the top level
 UNIT_OPTIMIZED := enc idft ingress rrec tdec
 UNIT_CFLAGS = $(if $(filter $(T),$(UNIT_OPTIMIZED)),,-CFLAGS -O0)
+# UNIT_GEN=0 runs on the stimulus already in the build folder, as the mutant runs do
+UNIT_GEN ?= 1
 
 .PHONY: all test lint elab model unit top clean mutants bler-model mutants-eqy synth formal pnr
 
@@ -24,7 +26,7 @@ all: lint test elab
 unit:
 	@test -f dv/unit/$(T)/tb_$(T).sv || (echo "no unit test dv/unit/$(T)/tb_$(T).sv"; exit 1)
 	@mkdir -p $(BUILD)/unit/$(T)
-	@if [ -f dv/unit/$(T)/gen.py ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
+	@if [ -f dv/unit/$(T)/gen.py ] && [ "$(UNIT_GEN)" != 0 ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
 	$(VERILATOR) $(VFLAGS) $(UNIT_CFLAGS) +incdir+dv/unit/common -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) \
 	  --top-module tb_$(T) \
 	  -Mdir $(BUILD)/unit/$(T)/obj > $(BUILD)/unit/$(T)/build.log 2>&1 || (tail -30 $(BUILD)/unit/$(T)/build.log; exit 1)

@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import shutil
 import subprocess
 import sys
 import time
@@ -108,6 +109,12 @@ def main():
 
     log_dir = ROOT / build / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
+
+    # the model's self-test and the top-level tests build each directed case once between them,
+    # in a store that lives for this run only
+    store = ROOT / build / "cases"
+    shutil.rmtree(store, ignore_errors=True)
+    os.environ["MH_CASE_CACHE"] = str(store)
     jobs = [("model/selftest", ["python3", "dv/model/selftest.py"])]
     jobs += [(f"unit/{name}", make + ["unit", f"T={name}", f"PLUSARGS={cover(f'unit/{name}')}"])
              for name in unit_tests()]

@@ -789,11 +789,13 @@ def run_limited(command, cwd, limit):
         return None, output
 
 
-def test_command(test, plusargs, build):
+def test_command(test, plusargs, build, generated=False):
     kind, _, name = test.partition("/")
     # the simulator is built already, so the run must never rebuild it
     command = ["make", "-s", kind, f"T={name}", f"BUILD={build}"]
     command.append("VERILATOR=true" if kind == "unit" else "VERILATOR=false")
+    if generated:
+        command.append("UNIT_GEN=0")
     if plusargs:
         command.append(f"PLUSARGS={plusargs}")
     return command
@@ -806,9 +808,9 @@ def sim_started(test, build):
     return any((folder / log).exists() for log in ("sim.log", "ref.log"))
 
 
-def verdict_of(test, work, build, plusargs, limit):
+def verdict_of(test, work, build, plusargs, limit, generated=False):
     """killed, SURVIVED, timed out or error for one run of a built test."""
-    code, output = run_limited(test_command(test, plusargs, build), work, limit)
+    code, output = run_limited(test_command(test, plusargs, build, generated), work, limit)
     if code is None:
         return "timed out", f"no verdict after {limit:.0f} s"
     if not sim_started(test, build):
@@ -863,14 +865,18 @@ def top_line(name):
     return ""
 
 
-def prepare_run_folder(build, shared, test):
-    """A fresh build folder for one run whose simulator is the shared, already built one."""
+def prepare_run_folder(build, shared, test, inputs=None):
+    """A fresh build folder for one run whose simulator is the shared, already built one, with
+    the unit test's stimulus copied in from inputs when given."""
     kind, _, name = test.partition("/")
     if build.exists():
         shutil.rmtree(build)
     if kind == "unit":
         (build / "unit" / name).mkdir(parents=True)
         (build / "unit" / name / "obj").symlink_to(shared / "unit" / name / "obj")
+        if inputs is not None:
+            for item in inputs.iterdir():
+                shutil.copy(item, build / "unit" / name / item.name)
     else:
         (build / "top").mkdir(parents=True)
         for obj in ("obj", "obj_reduced"):
@@ -1099,11 +1105,32 @@ def run_schema(rows, args, record):
         reason = schema.reasons.get(row["id"]) or "its test does not build in the schema copy"
         say(f"{row['id']:>3} own copy: {reason}")
 
+    # a unit test's stimulus does not depend on the design, so it is written once for all the
+    # rows of the test instead of once per row
+    def generate(test):
+        name = test.partition("/")[2]
+        if not (work / "dv" / "unit" / name / "gen.py").exists():
+            return test, None
+        folder = work / "inputs" / name
+        if folder.exists():
+            shutil.rmtree(folder)
+        folder.mkdir(parents=True)
+        code, output = run_limited(["python3", f"dv/unit/{name}/gen.py", str(folder)], work, 7200)
+        if code != 0:
+            say(f"stimulus of {test} not written, each row writes its own:\n{output[-2000:]}")
+            return test, None
+        return test, folder
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        inputs = dict(pool.map(generate, sorted({row["test"] for row in schema_rows if row["test"] in units})))
+
     def run_one(row):
         folder = work / "runs" / row["id"]
-        prepare_run_folder(folder, shared, row["test"])
+        stimulus = inputs.get(row["test"])
+        prepare_run_folder(folder, shared, row["test"], stimulus)
         limit = 600 + 10 * baseline[row["test"]]
-        verdict, detail = verdict_of(row["test"], work, folder, f"+mutant={row['id']}", limit)
+        verdict, detail = verdict_of(row["test"], work, folder, f"+mutant={row['id']}", limit,
+                                     stimulus is not None)
         record(row, verdict, "select", detail)
         if verdict == "killed":
             shutil.rmtree(folder, ignore_errors=True)

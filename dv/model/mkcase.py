@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import contextlib
+import hashlib
 import os
+import shutil
 import sys
+import tempfile
 from dataclasses import dataclass
 
 import numpy as np
@@ -2354,6 +2357,48 @@ CASES = {
 }
 
 
+def model_digest():
+    """Hash of every file of the model, so that a stored case never outlives its generator."""
+    folder = os.path.dirname(os.path.abspath(__file__))
+    digest = hashlib.sha256(np.__version__.encode())
+    for name in sorted(os.listdir(folder)):
+        path = os.path.join(folder, name)
+        if os.path.isfile(path) and name.endswith((".py", ".txt")):
+            digest.update(name.encode())
+            with open(path, "rb") as handle:
+                digest.update(handle.read())
+    return digest.hexdigest()[:16]
+
+
+def stored_case(name, seed, builder=None):
+    """The folder of a directed case in the store named by MH_CASE_CACHE, written on first use.
+
+    The test runner sets the store, so that the model's self-test and the top-level test of a
+    case build it once between them. None when no store is set."""
+    store = os.environ.get("MH_CASE_CACHE")
+    if not store:
+        return None
+    os.makedirs(store, exist_ok=True)
+    folder = os.path.join(store, "%s_%d_%s" % (name, seed, model_digest()))
+    if not os.path.isdir(folder):
+        # write beside the store and rename, so that a reader never sees half a case
+        partial = tempfile.mkdtemp(dir=store, prefix=".%s_" % name)
+        (builder or CASES[name](seed)).write(partial)
+        try:
+            os.rename(partial, folder)
+        except OSError:
+            shutil.rmtree(partial, ignore_errors=True)
+    return folder
+
+
+def write_directed(name, seed, out_dir):
+    stored = stored_case(name, seed)
+    if stored is None:
+        CASES[name](seed).write(out_dir)
+    else:
+        shutil.copytree(stored, out_dir, dirs_exist_ok=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("case", help="one of %s, all, or a random case" % ", ".join(sorted(CASES)))
@@ -2364,7 +2409,7 @@ def main():
         for name, function in CASES.items():
             function(args.seed).write(os.path.join(args.out_dir, name))
     elif args.case in CASES:
-        CASES[args.case](args.seed).write(args.out_dir)
+        write_directed(args.case, args.seed, args.out_dir)
     else:
         # random traffic, encode and full-load cases live in their own modules
         import randcase

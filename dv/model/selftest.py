@@ -456,9 +456,11 @@ def written_cases():
     if not _written:
         cases = {}
         for name, function in mkcase.CASES.items():
-            path = os.path.join(_folder, name)
             builder = function(1)
-            builder.write(path)
+            path = mkcase.stored_case(name, 1, builder)
+            if path is None:
+                path = os.path.join(_folder, name)
+                builder.write(path)
             cases[name] = (builder, path)
         _written.update(cases)
     return _written

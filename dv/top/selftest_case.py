@@ -102,7 +102,7 @@ def main():
     with open(os.path.join(out, "actions.txt"), "w") as f:
         f.write("# host actions\n2 0 0 W CAR_GAP 0 00000200\n0 3 0 P 50\n0 0 3000 W IRQ_ENABLE 0 0000007d\n")
 
-    params = ["SAMPLE_PERIOD 2", "MAX_CYCLES 40000", "DRAM_LATENCY 120", "BACKPRESSURE 30",
+    params = ["SAMPLE_PERIOD 2", "MAX_CYCLES 20000", "DRAM_LATENCY 120", "BACKPRESSURE 30",
               "DESC_BASE %x" % DESC_BASE, "CPL_BASE %x" % CPL_BASE, "DESC_LOG2 2", "CPL_LOG2 2",
               "CASE_NOTE copy jobs on the stand-in"]
     if reset:

@@ -57,7 +57,7 @@ top_build_reduced: $(TOP_REDUCED_BIN)
 # one test: the model writes the case, the testbench runs it; a case with a ref folder first
 # runs that case without its fault, and the faulted run compares the other jobs against it
 top: $(TOP_SIM)
-	@test -n "$(NAME)$(TOP_LINE)" || (echo "test $(T) is not in dv/top/tests.txt"; exit 1)
+	@test -n "$(NAME)$(TOP_LINE)$(filter random_%,$(T))" || (echo "test $(T) is not in dv/top/tests.txt"; exit 1)
 	@rm -rf $(TOP_DIR) && mkdir -p $(TOP_DIR)
 	MH_TOP_BIN=$(abspath $(TOP_SIM)) MH_TOP_ARGS="$(TOP_ENCODE_ARGS)" $(PYTHON) dv/model/mkcase.py $(TOP_CASE) $(TOP_DIR)/case
 	@if [ -d $(TOP_DIR)/case/ref ]; then \
@@ -100,10 +100,10 @@ top_selftest: $(TOP_BIN)
 	  else echo "selftest fault $$number: NOT caught ('$$reason')"; status=1; fi; \
 	done; exit $$status
 
-# further seeds of the random traffic, outside CI, side by side with make -j: make seeds SEEDS="7 8"
-SEEDS ?= 7 8 9 10 11 12
-ENC_SEEDS ?= 3 4
-WIDE_SEEDS ?= 1 2
+# the random-traffic seeds outside the CI list, side by side with make -j: make seeds SEEDS="7 8"
+SEEDS ?= 1 2 3 4 5 48 50 7 8 9 10 11 12
+ENC_SEEDS ?= 2 3 4
+WIDE_SEEDS ?= 16 1 2
 WIDE_MID_SEEDS ?= 1 2
 SEED_TESTS = $(addprefix random_,$(SEEDS)) $(addprefix random_enc_,$(ENC_SEEDS)) \
   $(addprefix random_wide_,$(WIDE_SEEDS)) $(addprefix random_wide_mid_,$(WIDE_MID_SEEDS))

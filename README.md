@@ -69,7 +69,7 @@ The specification is `doc/interface.rst`, the design is described in
 - The statistics counters (`STAT_JOBS`, `STAT_CRC_FAIL`, `STAT_KILLED`,
   `STAT_CB`), the `CAR_STATUS` overrun bit, the interrupt causes and the
   completion's noise and timing estimates checked against the model.
-- Random traffic on four carriers from ten fixed seeds: QPSK to 256QAM,
+- Random traffic on four carriers from fixed seeds: QPSK to 256QAM,
   every legal M, one to four code blocks, RV 0 to 3, NEW, RETX and DISABLED
   processes, host flush, disable and enable, busy and illegal descriptors,
   injected bus errors, late jobs, carrier aborts that hit jobs in flight,
@@ -156,7 +156,7 @@ each step and each test prints its wall and processor seconds.
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv` against their tests |
 | `make mutants-eqy` | the equivalence proofs of the rows listed in `dv/mutants_equivalent.txt` |
 | `make coverage` | every check of `make test` on builds with line, branch and cover-point coverage, then a report per RTL folder checked against the targets; the test step of `.ci/run` (`dv/cover/README.rst`); prints `N passed, N failed` |
-| `make seeds` | further random-traffic seeds outside CI (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`), side by side with `make -j` |
+| `make seeds` | the random-traffic seeds outside the `make test` list (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`), side by side with `make -j` |
 | `make unit T=<name>` | one unit test from `dv/unit/<name>` |
 | `make top T=<name>` | one top-level case from `dv/top/tests.txt` |
 | `make bler-model` | the floating-point decoder's BLER at 0.40, 0.42 and 0.44 dB, 1,000 blocks each (about 10 minutes, outside CI) |
@@ -182,12 +182,17 @@ and `make synth UNIT=mh_bus` 2 minutes.
 
 A top-level case is written by the reference model (`dv/model/mkcase.py`) and
 run by the testbench against a behavioral memory with 120 cycles of latency.
-Eight random-traffic seeds (`random_1` to `random_6`, `random_48` and
-`random_50`) and two with encode jobs (`random_enc_1`, `random_enc_2`) run in
-`make test`; another seed runs with
-`make top T=random_<seed> NAME=random_<seed>`, and `random_enc_<seed>` mixes
-encode jobs in. Tests and mutant rows listed in `dv/known_failures.txt` fail
-without failing the run and are named in its output, each with its reason.
+Three random-traffic seeds run in `make test`, one of each family:
+`random_6`, `random_enc_1` (with encode jobs) and `random_wide_5` (with drawn
+settings). Together they reach every cover point and every line and branch
+that the random traffic adds to the directed cases, including the only hits of
+`c_req_m75_256qam_saturated` and `c_write_error_enc`. `make seeds` runs
+`random_1` to `random_5`, `random_7` to `random_12`, `random_48`, `random_50`,
+`random_enc_2` to `random_enc_4`, `random_wide_1`, `random_wide_2`,
+`random_wide_16`, `random_wide_mid_1` and `random_wide_mid_2`, and any other
+seed runs with `make top T=random_<seed>`. Tests and mutant rows listed in
+`dv/known_failures.txt` fail without failing the run and are named in its
+output, each with its reason.
 
 ## Measured results
 
@@ -315,9 +320,11 @@ and not every unit has a routed layout.
   mutants-eqy` reruns all 18 proofs outside CI (24 minutes on a shared
   machine, 14 of them for row 107 at two engines). `scripts/mutants.py` has grown
   to about 1,600 lines, with its own expression parser for the mutant schema.
-- Random seeds beyond the ten of `make test` ran once each. On this
-  revision's RTL random_7 to random_16 and random_enc_3 to random_enc_9 passed
-  (each by `make top T=<seed> NAME=<seed>`, as `make seeds` runs them).
+- Random seeds outside the `make test` list ran once each. On this
+  revision's RTL random_1 to random_5, random_48, random_50, random_enc_2 and
+  random_wide_16 passed in `make coverage`, and random_7 to random_16 and
+  random_enc_3 to random_enc_9 passed (each by `make top T=<seed> NAME=<seed>`,
+  as `make seeds` runs them).
   Earlier, random_17 ran on the design with the seed 48 fix,
   and random_18 to random_47, random_49 and random_51 to random_55 on the
   design before it; all passed. On the RTL with the output error kill (before
