@@ -184,9 +184,9 @@ A top-level case is written by the reference model (`dv/model/mkcase.py`) and
 run by the testbench against a behavioral memory with 120 cycles of latency.
 Three random-traffic seeds run in `make test`, one of each family:
 `random_6`, `random_enc_1` (with encode jobs) and `random_wide_5` (with drawn
-settings). Together they reach every cover point and every line and branch
-that the random traffic adds to the directed cases, including the only hits of
-`c_req_m75_256qam_saturated` and `c_write_error_enc`. `make seeds` runs
+settings). `random_1` to `random_5`, `random_48`, `random_50`, `random_enc_2`
+and `random_wide_16` add no line, branch or cover point to the list
+(`dv/cover/README.rst`). `make seeds` runs
 `random_1` to `random_5`, `random_7` to `random_12`, `random_48`, `random_50`,
 `random_enc_2` to `random_enc_4`, `random_wide_1`, `random_wide_2`,
 `random_wide_16`, `random_wide_mid_1` and `random_wide_mid_2`, and any other
