@@ -21,11 +21,13 @@ all: lint test elab
 
 # one unit test: dv/unit/$(T)/tb_$(T).sv, optional gen.py before and check.py after, and the
 # plusargs of an optional dv/unit/$(T)/plusargs file
+# MH_TB_INTERNAL lets a testbench read the unit's own signals through the hierarchy. The netlist
+# build of make gls leaves it out.
 unit:
 	@test -f dv/unit/$(T)/tb_$(T).sv || (echo "no unit test dv/unit/$(T)/tb_$(T).sv"; exit 1)
 	@mkdir -p $(BUILD)/unit/$(T)
 	@if [ -f dv/unit/$(T)/gen.py ]; then $(PYTHON) dv/unit/$(T)/gen.py $(BUILD)/unit/$(T); fi
-	$(VERILATOR) $(VFLAGS) $(UNIT_CFLAGS) +incdir+dv/unit/common -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) \
+	$(VERILATOR) $(VFLAGS) $(UNIT_CFLAGS) +define+MH_TB_INTERNAL +incdir+dv/unit/common -f rtl/mh.f $(wildcard dv/unit/$(T)/*.sv) \
 	  --top-module tb_$(T) \
 	  -Mdir $(BUILD)/unit/$(T)/obj > $(BUILD)/unit/$(T)/build.log 2>&1 || (tail -30 $(BUILD)/unit/$(T)/build.log; exit 1)
 	cd $(BUILD)/unit/$(T) && ./obj/Vtb_$(T) +verilator+rand+reset+2 +verilator+seed+1 \

@@ -61,6 +61,9 @@ MH_PKGS = $(shell sed -n 's/^-f //p' rtl/mh.f | xargs cat | grep '_pkg\.sv$$')
 GLS_VFLAGS := $(filter-out -j 4,$(VFLAGS)) -j 2
 # RTL that a unit test instantiates beside the unit
 GLS_RTL_crc := rtl/crc/mh_crc_matrix.sv
+GLS_RTL_enc := rtl/crc/mh_crc_matrix.sv
+GLS_RTL_tdec := rtl/crc/mh_crc_matrix.sv
+GLS_RTL_idft := rtl/idft/mh_idft_twiddle.sv rtl/idft/mh_idft_bfly.sv
 
 gls: $(GLS_NETLIST)
 	@mkdir -p $(GLS_DIR)

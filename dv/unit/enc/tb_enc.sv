@@ -14,6 +14,7 @@ module tb_enc;
   // cycles from an error response to the drop of its job
   localparam int STOP_SLACK = 3;
   localparam int KILL_AFTER_ERROR = 5;
+  localparam int KILL_TIMED = 100;
   localparam int LATE_ERROR = 1500;
   localparam int LATE_AFTER = 500;
   localparam int K_PERF = 6144;
@@ -398,6 +399,7 @@ module tb_enc;
     end
   end
 
+`ifdef MH_TB_INTERNAL
   // throughput, from block ends in the selection stage
   always_ff @(posedge i_clk) begin
     if (i_rst_n && u_dut.u_select.blk_done) begin
@@ -410,6 +412,12 @@ module tb_enc;
       j_blocks[n]++;
     end
   end
+`else
+  initial begin
+    $display("netlist build: the throughput count and the kill points inside the unit are left out,");
+    $display("those kills come %0d cycles after the job is taken", KILL_TIMED);
+  end
+`endif
 
   // completions and busy bitmap
   always_ff @(posedge i_clk) begin
@@ -604,6 +612,7 @@ module tb_enc;
         return 1'b0;
       end
       -6: return j_error_cycle[n] >= 0 && cycle >= j_error_cycle[n] + KILL_AFTER_ERROR;
+`ifdef MH_TB_INTERNAL
       -7:
       return u_dut.u_turbo.state_r == 0 && u_dut.u_turbo.full_r[u_dut.u_turbo.rd_sel_r] &&
               u_dut.u_turbo.hdr_r[u_dut.u_turbo.rd_sel_r].slot == SLOT_W'(s) && !u_dut.mat_ready;
@@ -619,6 +628,9 @@ module tb_enc;
       return u_dut.u_select.full_r[!u_dut.u_select.rd_sel_r] &&
               u_dut.u_select.hdr_r[!u_dut.u_select.rd_sel_r].slot == SLOT_W'(s) &&
               u_dut.u_select.state_r != 0 && u_dut.u_select.cur_r.slot != SLOT_W'(s);
+`else
+      -7, -4, -3, -2, -1: return cycle >= j_accept[n] + KILL_TIMED;
+`endif
       default: return cycle >= j_accept[n] + j_kill_after[n];
     endcase
   endfunction
@@ -765,6 +777,7 @@ module tb_enc;
     int perf_fail;
     for (int n = 0; n < n_jobs; n++) check_job(n);
     perf_fail = 0;
+`ifdef MH_TB_INTERNAL
     for (int n = 0; n < n_jobs; n++) begin
       if (j_kind[n] == PERF) begin
         $display(
@@ -775,6 +788,9 @@ module tb_enc;
         if (j_blocks[n] != j_c[n] || j_max_gap[n] > K_PERF) perf_fail = 1;
       end
     end
+`else
+    $display("PERF not measured");
+`endif
     if (perf_fail)
       fail($sformatf("back-to-back K = %0d blocks over %0d cycles each", K_PERF, K_PERF));
   endtask

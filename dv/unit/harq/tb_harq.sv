@@ -437,16 +437,33 @@ module tb_harq;
   // taken, and nothing reaches the decoder or the memory.
   int late_dec_beats = 0;
   int fetch_waits = 0;
-  logic fetch_busy;
   int late_slot = -1;
 
+`ifdef MH_TB_INTERNAL
+  logic fetch_busy;
+
   assign fetch_busy = u_dut.u_comb.i_fetch_busy;
+`else
+  // A netlist has no fetch engine to read, so a retransmission counts as waiting while the
+  // first beat of its block is offered and not taken.
+  int wait_slot = -1;
+
+  initial $display("netlist build: the fetch engine and block state checks are left out");
+
+  always @(negedge i_clk) begin
+    if (i_rst_n && stg_valid && !stg_ready && stg_hdr.harq_mode == HM_RETX &&
+        stg_hdr.slot == SLOT_W'(wait_slot))
+      fetch_waits++;
+  end
+`endif
 
   // registers of the unit, read at the falling edge where they are stable
   always @(negedge i_clk) begin
     if (i_rst_n && dec_valid && late_slot >= 0 && dec_hdr.slot == SLOT_W'(late_slot))
       late_dec_beats++;
+`ifdef MH_TB_INTERNAL
     if (i_rst_n && u_dut.u_comb.bk_r == u_dut.u_comb.BK_WAIT_FETCH && fetch_busy) fetch_waits++;
+`endif
   end
 
   // a read request offered and not taken stays offered with its address and length
@@ -462,7 +479,9 @@ module tb_harq;
       if (ar_offered_q) begin
         check(ar_valid && ar_addr == ar_addr_q && ar_len == ar_len_q, $sformatf(
               "read request at %0h withdrawn or changed before it was taken", ar_addr_q));
+`ifdef MH_TB_INTERNAL
         if (u_dut.u_comb.o_fetch_abort) aborts_while_offered++;
+`endif
       end
       ar_offered_q <= ar_valid && !ar_ready;
       ar_addr_q <= ar_addr;
@@ -763,12 +782,16 @@ module tb_harq;
     acquire(17, 5, 0, 3000, ACQ_GRANTED, HM_RETX, 0);
     acquire(19, 25, 0, 1000, ACQ_GRANTED, HM_RETX, 0);
     send_block(17, 5, 0, 1, 6144, HM_RETX, 1, 1, 700);
+`ifdef MH_TB_INTERNAL
     check(fetch_busy, "no fetch outstanding after the kill");
+`endif
     send_late_block(17, 5, 120);
     send_block(19, 25, 0, 1, 1056, HM_RETX, 1, 1, -1);
     drain_outputs();
     check(late_dec_beats == 0, $sformatf("%0d decoder beats of the late block", late_dec_beats));
+`ifdef MH_TB_INTERNAL
     check(fetch_waits != 0, "the retransmission did not wait for the aborted fetch");
+`endif
     release_proc(17, 5, 1, 0, 0);
     release_proc(19, 25, 0, 0, 0);
     // the killed block's issued bursts may have rewritten its process, which is invalidated
@@ -797,6 +820,9 @@ module tb_harq;
     counted_first = block_beat(27, 0);
     counted_end = block_beat(27, 0) + (6144 + 4 + 13) / 14;
     n_ar_counted = 0;
+`ifndef MH_TB_INTERNAL
+    wait_slot = 30;
+`endif
     fork
       begin
         send_block(26, 27, 0, 1, 6144, HM_RETX, 0, 1, -1);
@@ -807,8 +833,12 @@ module tb_harq;
         ar_stall = 1'b1;
         repeat (R_LATENCY + 100) @(posedge i_clk);
         @(negedge i_clk);
+`ifdef MH_TB_INTERNAL
         check(aborts_while_offered != 0, "no abort while a read request waited");
         check(ar_valid && fetch_busy, "read request withdrawn at the abort");
+`else
+        check(ar_valid, "read request withdrawn at the abort");
+`endif
         // the stall lasts until the next retransmission has waited for the fetch engine
         for (int n = 0; n < 20000 && fetch_waits == 0; n++) @(posedge i_clk);
         repeat (10) @(posedge i_clk);
@@ -826,9 +856,14 @@ module tb_harq;
           n_ar_counted,
           n_stalled - n_ar_before
           ));
+`ifdef MH_TB_INTERNAL
     $display("waiting read: %0d reads of the failed block, %0d aborts while a request waited",
              n_ar_counted, aborts_while_offered);
     check(fetch_waits != 0, "the retransmission did not wait for the waiting read");
+`else
+    $display("waiting read: %0d reads of the failed block", n_ar_counted);
+    wait_slot = -1;
+`endif
     compare_memory("after the waiting read");
     command(27, PC_READ, e);
     check(e.error_mark && !e.owned && e.valid,

@@ -105,6 +105,10 @@ def main(out_dir):
     root = pathlib.Path(__file__).resolve().parents[3]
     log = (pathlib.Path(out_dir) / "sim.log").read_text()
     found = re.search(r"write queue peak depth over the whole run:((?: \d+)+)", log)
+    if not found and re.search(r"^write queue peaks not measured$", log, re.M):
+        # the netlist build has no queue counts to read
+        print("write queue check NOT RUN, the testbench did not measure the peaks in this build")
+        return
     if not found:
         sys.exit("check FAILED: no write queue peaks in sim.log")
     peaks = [int(x) for x in found.group(1).split()]

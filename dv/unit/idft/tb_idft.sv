@@ -87,6 +87,7 @@ module tb_idft;
   // and epoch leaves it, counted in the long-job phase
   int queue_cross = 0;
 
+`ifdef MH_TB_INTERNAL
   always @(posedge clk) begin
     if (rst_n && dut.held_push && dut.held_pop && dut.meta_in.slot == dut.meta_head.slot &&
         dut.push_entry.epoch == dut.head_entry.epoch)
@@ -102,6 +103,12 @@ module tb_idft;
       td_ready = dut.held_push && dut.meta_in.slot == dut.meta_head.slot &&
           dut.push_entry.epoch == dut.head_entry.epoch;
   end
+`else
+  initial begin
+    $display("netlist build: the arrival queue crossing and the buffer queue peaks are left out,");
+    $display("and the write queue check of check.py does not run");
+  end
+`endif
 
   // phases 0, 3, 4 and 6 run with input and output at full rate, phase 5 with the input at full
   // rate and the output held for EPOCH_STALL cycles
@@ -662,6 +669,7 @@ module tb_idft;
     $display("largest gap between outputs inside a job at full rate: %0d cycles (bound %0d)",
              max_job_gap, MAX_JOB_GAP);
     if (max_job_gap > MAX_JOB_GAP) errors++;
+`ifdef MH_TB_INTERNAL
     $display(
         "long-job phase: %0d cycles in which a symbol enters the arrival queue as one of its job leaves",
         queue_cross);
@@ -669,9 +677,14 @@ module tb_idft;
       errors++;
       $display("ERROR: no symbol entered the arrival queue as one of its job left");
     end
+`endif
     report_steps();
     report_cut_short();
+`ifdef MH_TB_INTERNAL
     report_queues();
+`else
+    $display("write queue peaks not measured");
+`endif
     report_twiddles();
     report_bias();
     report_bfly();
@@ -684,6 +697,7 @@ module tb_idft;
     $finish;
   endtask
 
+`ifdef MH_TB_INTERNAL
   // write queue depth of every stage buffer, overall and per M while a buffer writes and reads
   // symbols of one size
   int q_peak[BUFFERS];
@@ -757,6 +771,7 @@ module tb_idft;
       end
     end
   endtask
+`endif
 
   // twiddle unit against the rounded ideal cos and sin of every phase of every stage size
   int tw_count = 0;

@@ -794,11 +794,15 @@ module tb_rrec;
     $finish;
   end
 
+`ifdef MH_TB_INTERNAL
   // concurrent forms of the drain order proof (rrec_order)
   a_order_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.order_count_r <= 2'd1);
   a_order_holds_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_dut.order_count_r == '0 || u_dut.ss_r[u_dut.order_r[0]] == u_dut.SS_FULL);
+`else
+  initial $display("netlist build: the drain order assertions are left out");
+`endif
 
 endmodule

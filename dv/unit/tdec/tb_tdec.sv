@@ -426,6 +426,12 @@ module tb_tdec
     end
     read_vectors();
     fd_out  = $fopen("tdec_out.txt", "w");
+`ifndef MH_TB_INTERNAL
+    $display("netlist build: the systematic copy is not flipped, and the held end and input word");
+    $display("checks are left out");
+    for (int b = 0; b < n_blocks; b++)
+    if (blk_event[b] == EV_PARITY_SYS) $fwrite(fd_out, "NOINJECT sys %0d\n", b);
+`endif
     i_rst_n = 1'b0;
     repeat (5) @(posedge i_clk);
     i_rst_n <= 1'b1;
@@ -442,13 +448,19 @@ module tb_tdec
         $display("ERROR: no kill met the last beat of its block");
         errors++;
       end
+`ifdef MH_TB_INTERNAL
       if (blk_event[b] == EV_SLOW_OUT && end_held_cycles == 0) begin
         $display("ERROR: no decoded block waited behind the slow output");
         errors++;
       end
+`endif
     end
+`ifdef MH_TB_INTERNAL
     $display("kill with the last beat %0d, decoded block held behind the output %0d cycles",
              kill_last_hits, end_held_cycles);
+`else
+    $display("kill with the last beat %0d", kill_last_hits);
+`endif
     $fclose(fd_out);
     $display("%0d blocks in %0d cycles, %0d testbench errors", n_blocks, cycle, errors);
     if (errors == 0 && n_blocks > 0) $display("TEST PASSED");
@@ -516,6 +528,7 @@ module tb_tdec
     if (i_rst_n && injected_ext) $fwrite(fd_out, "INJECT ext %0d\n", cycle);
   end
 
+`ifdef MH_TB_INTERNAL
   // A soft error in the systematic copy: once the block's second half-iteration reads, the
   // stored parity bit of lane 0 is flipped in every word, so its first read must fail.
   int sys_flip_count;
@@ -540,6 +553,7 @@ module tb_tdec
       end
     end
   end
+`endif
 
   // output collection
   always @(posedge i_clk) begin
@@ -547,9 +561,11 @@ module tb_tdec
         ($urandom_range(99) < (slow_block >= 0 ? SLOW_READY_PERCENT : READY_PERCENT));
   end
 
+`ifdef MH_TB_INTERNAL
   // concurrent form of the decoder input property of the formal proof (tdec_input)
   a_input_word_filled :
   assert property (@(posedge i_clk) u_dut.u_input.bank_end || u_dut.u_input.total >= 4'(STEPS_PER_BEAT));
+`endif
 
   // reach of the kill_last and slow_out cases; the decoder's registers are read at the falling
   // edge, where they are stable
@@ -559,9 +575,11 @@ module tb_tdec
       kill_last_hits++;
   end
 
+`ifdef MH_TB_INTERNAL
   always @(negedge i_clk) begin
     if (i_rst_n && u_dut.state_r == DEC_STATE_END && u_dut.out_active_r) end_held_cycles++;
   end
+`endif
 
   always @(posedge i_clk) begin
     int b;
