@@ -225,7 +225,7 @@ taken while other builds shared the cores, so their run times say little.
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +477 ps with 286,097 cells, 26,949 flip-flops and 277 macros on this round's RTL (+472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64, and 371,638 cells, 45,326 flip-flops and 273 macros before that); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +607 ps with 20,227 cells and mh_ctl +378 ps with 108,389 cells (worst paths from `i_fe_job_ready` to its dispatch flags), both after output write errors became kill requests; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_ctl +565 ps, into mh_idft +1,249 ps, no failing endpoint; 1,338,014 cells, 154,245 flip-flops, 479 macros, 623,622 µm²; 16 minutes and 4.5 GB in OpenSTA; unbuffered reset path +189 ps into mh_ctl; linked with the mh_crc netlist from before the C27 change of mh_crc | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met, every net routed and no DRC violation: mh_bus (setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells), mh_crc (+199.6 and +15.5 ps, 23,049 cells, 7 macros, on the RTL before output write errors became kills), mh_harq (+309.5 and +9.8 ps, 42,872 cells, 13 macros), mh_eq (+629.5 and +1.6 ps, 43,636 cells), and the decoder's sub-modules mh_tdec_input (+250.4 and +4.0 ps, 5,648 cells, 12 macros, before its C27 change) mh_tdec_setup (+1,002.9 and +12.7 ps, 3,561 cells) mh_tdec_seq (+363.7 and +12.1 ps, 26,676 cells, four lanes) mh_tdec_hard (+448.9 and +27.9 ps, 22,682 cells, one lane) and mh_tdec_core (+174.9 and +25.3 ps, 48,691 cells, 15 macros, two lanes); the reduced mh_fft (+360.8 and +16.0 ps, 33,552 cells, 17 macros, two of five stage pairs); and the reduced mh_idft (+194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB, second run, after a 9.2 ps hold miss in the first); the other units and sub-modules not finished (known issues) | `make pnr UNIT=<module>` |
-| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, and those of mh_chest, mh_harq and mh_rrec printed the same lines as the RTL run, every cycle number included, before this round's later test changes (the mh_harq and mh_rrec unit tests now read internal signals and do not build on their netlists); a top-level test equal to the RTL run on the netlists of ten units, `output_error` on those of mh_crc and mh_ctl after output write errors became kills (mh_crc before its C27 change); the unit tests of mh_crc and mh_ctl on their netlists differ from the RTL run in cycle numbers only, because their testbenches share the simulator's random generator; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
+| Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, with the reads inside the unit that a netlist lacks left out (`MH_TB_INTERNAL`); those of mh_chest and mh_rrec print the same lines as the RTL run, every cycle number included, and that of mh_harq the same lines up to a read stall that ends 3 cycles earlier; a top-level test equal to the RTL run on the netlists of ten units, `output_error` on those of mh_crc and mh_ctl after output write errors became kills (mh_crc before its C27 change); the unit tests of mh_crc and mh_ctl on their netlists differ from the RTL run in cycle numbers only, because their testbenches share the simulator's random generator; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 62 minutes on the previous revision (82 tests); not run again on this revision, whose eight-core run took 125 processor minutes against 102 on the previous one | `.ci/run` |
 | `.ci/run` on eight cores (`JOBS=6`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 32 minutes (125 processor minutes) on the shared machine with two to four layouts routing beside it: formal 6.9 beside the static checks, `make coverage` 31.8 (94 passed, 0 failed, one known failure), `make mutants` 8.5 beside it (131 caught, 18 proved, none surviving) | `.ci/run` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
@@ -266,13 +266,14 @@ and not every unit has a routed layout.
   because their testbenches read internal signals that the netlists do not
   have. The unit testbenches of mh_crc and mh_ctl draw from the simulator's
   shared random generator in several processes, so their netlist runs differ
-  from the RTL runs in cycle numbers. The unit test of mh_harq reads two
-  signals inside the unit since its case of a read request held across an
-  abort, and that of mh_rrec reads `order_count_r`, `order_r` and `ss_r` for
-  the concurrent form of the drain-order proof, so neither builds on its
-  netlist. The netlist, synthesis and layout rows of mh_harq are from the RTL
-  before the read-request change (one flip-flop and one OR term on
-  `o_ar_valid`). Netlist builds use `-O0` to stay within
+  from the RTL runs in cycle numbers. A unit testbench reads signals inside
+  the unit only in its RTL build (`MH_TB_INTERNAL`), so its netlist run leaves
+  out those checks and counts, among them the fetch-engine checks of mh_harq,
+  the drain-order assertions of mh_rrec, the throughput count and five kill
+  points of mh_enc, the write queue check of mh_idft and the systematic-copy
+  fault of mh_tdec (`syn/README.rst`, Gate-level runs). The synthesis,
+  layout and `make gls-top` rows of mh_harq are from the RTL before the
+  read-request change (one flip-flop and one OR term on `o_ar_valid`). Netlist builds use `-O0` to stay within
   memory, so netlist runs are slow. The unit testbenches use constructs that
   Icarus Verilog 13 rejects, so the unit test runs on the netlist in
   Verilator, and only the reset check from unknown state runs in Icarus. The
