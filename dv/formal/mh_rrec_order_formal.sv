@@ -18,6 +18,7 @@ module mh_rrec_order_formal
     input mod_e                                i_seg_modulation,
     input logic     [  RB_W-1:0]               i_seg_num_rb,
     input logic                                i_parity_inject,
+    input logic                                i_parity_clear,
     input logic                                i_kill_valid,
     input logic     [SLOT_W-1:0]               i_kill_slot
 );
@@ -68,6 +69,7 @@ module mh_rrec_order_formal
       .o_seg_legal       (o_seg_legal),
       .o_seg             (o_seg),
       .i_parity_inject   (i_parity_inject),
+      .i_parity_clear    (i_parity_clear),
       .o_parity_injected (o_parity_injected),
       .o_parity_err_valid(o_parity_err_valid),
       .o_parity_err_slot (o_parity_err_slot),

@@ -49,6 +49,7 @@ module mh_tdec_input_formal
       .i_dec        (i_dec),
       .i_dec_restart(i_dec_restart),
       .i_inject     (i_inject),
+      .i_inject_clear(1'b0),
       .o_injected   (o_injected),
       .i_kill_valid (i_kill_valid),
       .i_kill_slot  (i_kill_slot),

@@ -38,9 +38,9 @@ module mh_rrec
     output logic            o_seg_legal,
     output seg_t            o_seg,
 
-    // parity; the withdrawal defaults low for benches without the register block
+    // parity
     input  logic              i_parity_inject,
-    input  logic              i_parity_clear = 1'b0,
+    input  logic              i_parity_clear,
     output logic              o_parity_injected,
     output logic              o_parity_err_valid,
     output logic [SLOT_W-1:0] o_parity_err_slot,

@@ -30,7 +30,7 @@ module mh_tdec
     output kill_reason_e                   o_err_reason,
     input  logic                           i_inject_input,
     input  logic                           i_inject_ext,
-    input  logic                           i_inject_clear = 1'b0,
+    input  logic                           i_inject_clear,
     output logic                           o_injected_input,
     output logic                           o_injected_ext,
     input  logic                           i_kill_valid,

@@ -14,7 +14,7 @@ module mh_tdec_input
     input  dec_beat_t                                            i_dec,
     input  logic                                                 i_dec_restart,
     input  logic                                                 i_inject,
-    input  logic                                                 i_inject_clear = 1'b0,
+    input  logic                                                 i_inject_clear,
     output logic                                                 o_injected,
     input  logic                                                 i_kill_valid,
     input  logic      [     SLOT_W-1:0]                          i_kill_slot,

@@ -89,6 +89,7 @@ module tb_bler;
       .o_err_reason    (err_reason),
       .i_inject_input  (1'b0),
       .i_inject_ext    (1'b0),
+      .i_inject_clear  (1'b0),
       .o_injected_input(injected_input),
       .o_injected_ext  (injected_ext),
       .i_kill_valid    (1'b0),

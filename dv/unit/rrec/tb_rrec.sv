@@ -71,6 +71,7 @@ module tb_rrec;
       .o_seg_legal       (seg_legal),
       .o_seg             (seg_rsp),
       .i_parity_inject   (parity_inject),
+      .i_parity_clear    (1'b0),
       .o_parity_injected (parity_injected),
       .o_parity_err_valid(parity_err_valid),
       .o_parity_err_slot (parity_err_slot),

@@ -145,6 +145,7 @@ module tb_tdec
       .o_err_reason    (err_reason),
       .i_inject_input  (inject_input),
       .i_inject_ext    (inject_ext),
+      .i_inject_clear  (1'b0),
       .o_injected_input(injected_input),
       .o_injected_ext  (injected_ext),
       .i_kill_valid    (kill_valid),
