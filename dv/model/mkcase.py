@@ -141,9 +141,16 @@ class CaseBuilder:
 
     # host actions
 
-    def action_write(self, name, index, value, after_cpl=0, after_sf=0, after_cycles=0):
-        self.actions.append("%d %d %d W %s %x %x" % (after_cpl, after_sf, after_cycles, name,
-                                                     index, value & 0xFFFFFFFF))
+    def action_write(self, name, index, value, after_cpl=0, after_sf=0, after_cycles=0,
+                     strobe=None):
+        """A register write; strobe names the bytes written, all four when None. The testbench
+        follows IRQ_ENABLE, DEC_CTRL, DEC_WATCHDOG and CAR_CTRL writes as if all bytes were
+        written."""
+        line = "%d %d %d W %s %x %x" % (after_cpl, after_sf, after_cycles, name, index,
+                                        value & 0xFFFFFFFF)
+        if strobe is not None:
+            line += " %x" % strobe
+        self.actions.append(line)
 
     def action_expect(self, name, index, mask, value, after_cpl=0, after_sf=0, after_cycles=0):
         """Read a register and fail unless its bits under mask equal value."""
@@ -1869,27 +1876,48 @@ def case_parity_extrinsic(seed):
     return parity_case("parity_extrinsic", "extrinsic", seed, True)
 
 
+def parity_jobs(b, count, first_proc):
+    """Small QPSK jobs on carrier 0, each posted after the completion before it and waiting
+    for its own subframe, so every register write between them lands while no job is in
+    flight and the next job is the first to reach every memory."""
+    jobs = [decode_job(b, stream_index=1 + index, tb_size=1000, num_rb=6, rb_start=10 * index,
+                       proc=first_proc + index, root=43, n_cs=index, seed_idx=3,
+                       after_cpl=index)
+            for index in range(count)]
+    for entry in jobs:
+        b.transmit(entry)
+    b.render()
+    b.check_status = True
+    return jobs
+
+
+def parity_poisoned(b, entry, memory):
+    b.admit(entry)
+    b.kill(entry, rx.PARITY_ERROR, in_flight=True)
+    b.event(entry, "arm", memory)
+    b.irq |= IRQ_PARITY
+
+
+def parity_passes(b, entry):
+    b.admit(entry)
+    if b.complete(entry).status != rx.OK:
+        raise AssertionError("%s: job %d must pass" % (b.name, b.entries.index(entry)))
+
+
 def case_parity_cancel(seed):
     b = CaseBuilder("parity_cancel", seed)
     b.config.iterations = 2
     b.config.early_stop = False
     b.add_carrier(0, 330, 6, default_channel(seed))
-    jobs = [decode_job(b, stream_index=1 + index, tb_size=1000, num_rb=6, rb_start=10 * index,
-                       proc=55 + index, root=43, n_cs=index, seed_idx=3, after_cpl=index)
-            for index in range(5)]
-    for entry in jobs:
-        b.transmit(entry)
-    b.render()
-    b.check_status = True
+    jobs = parity_jobs(b, 5, 55)
 
-    # Each job is posted after the completion before it and waits for its own subframe, so every
-    # register write below lands while no job is in flight. The first three jobs follow an arm
-    # that is written back to 0 in each memory, the fourth an arm moved to memory 3, and the
-    # last an arm that stays, which shows that the arm reaches the memory in this case.
+    # the first three jobs follow an arm written back to 0 in each memory, the fourth an arm
+    # moved to memory 3, and the last an arm that stays, which shows that the arm reaches the
+    # memory in this case
     steps = [(PARITY_MEMORIES["staging"], 0), (PARITY_MEMORIES["decoder_input"], 0),
              (PARITY_MEMORIES["extrinsic"], 0), (PARITY_MEMORIES["decoder_input"], 3 | PARITY_ARM)]
 
-    # memory 3 armed from the idle register clears bit 8 at once
+    # memory 3 with bit 8 set arms nothing
     b.action_write("PARITY_INJECT", 0, 3 | PARITY_ARM)
     b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0)
     for index, (memory, second) in enumerate(steps):
@@ -1898,14 +1926,14 @@ def case_parity_cancel(seed):
         b.action_write("PARITY_INJECT", 0, second | (memory if second == 0 else 0),
                        after_cpl=index)
         b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=index)
-        b.admit(jobs[index])
-        if b.complete(jobs[index]).status != rx.OK:
-            raise AssertionError("parity_cancel: job %d must pass" % index)
+        parity_passes(b, jobs[index])
+
+    # nothing may be left armed by the cancels, and the stored injection clears bit 8
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=4)
     b.action_write("PARITY_INJECT", 0, PARITY_ARM | PARITY_MEMORIES["staging"], after_cpl=4)
-    b.admit(jobs[4])
-    b.kill(jobs[4], rx.PARITY_ERROR, in_flight=True)
-    b.event(jobs[4], "arm", PARITY_MEMORIES["staging"])
-    b.irq |= IRQ_PARITY
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM, after_cpl=4)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=5)
+    parity_poisoned(b, jobs[4], PARITY_MEMORIES["staging"])
     b.notes.append("DEC_CTRL cap 2 without early stop; five QPSK jobs at M 6 on carrier 0"
                    " subframes 331 to 335, each posted after the completion before it;"
                    " PARITY_INJECT is first written with memory 3 and bit 8 set, which must read"
@@ -1914,9 +1942,85 @@ def case_parity_cancel(seed):
                    " input and extrinsic memory in turn and written back with bit 8 clear,"
                    " before the fourth it is armed for the decoder input memory and then"
                    " written with memory 3 and bit 8 set, and each read back shows bit 8 set"
-                   " after the arm and clear after the second write; those four jobs must pass"
-                   " with no PARITY cause, and the fifth, after an arm of the staging memory"
-                   " that is left in place, completes PARITY_ERROR")
+                   " after the arm and clear after the second write; those four jobs must pass;"
+                   " after the fourth completion bit 8 must read clear, and the fifth job,"
+                   " after an arm of the staging memory that is left in place (bit 8 reads"
+                   " set), completes PARITY_ERROR and bit 8 reads clear after it")
+    return b
+
+
+def case_parity_move(seed):
+    b = CaseBuilder("parity_move", seed)
+    b.config.iterations = 2
+    b.config.early_stop = False
+    b.add_carrier(0, 340, 9, default_channel(seed))
+    jobs = parity_jobs(b, 8, 10)
+    staging = PARITY_MEMORIES["staging"]
+    decoder_input = PARITY_MEMORIES["decoder_input"]
+    extrinsic = PARITY_MEMORIES["extrinsic"]
+
+    # moved from the extrinsic memory to the staging memory; the staging parity error ends the
+    # first job before its code block reaches the decoder, so an extrinsic injection left behind
+    # would poison the second job.
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | extrinsic)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | staging)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM)
+    parity_poisoned(b, jobs[0], staging)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=1)
+    parity_passes(b, jobs[1])
+
+    # armed twice for the decoder input memory
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=2)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | decoder_input, after_cpl=2)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM, after_cpl=2)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | decoder_input, after_cpl=2)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM, after_cpl=2)
+    parity_poisoned(b, jobs[2], decoder_input)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=3)
+    parity_passes(b, jobs[3])
+
+    # moved from the staging memory to the extrinsic memory; a staging injection left behind
+    # would end the job before its decoder parity error, which the recovery event checks.
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=4)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | staging, after_cpl=4)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM, after_cpl=4)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | extrinsic, after_cpl=4)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, PARITY_ARM, after_cpl=4)
+    parity_poisoned(b, jobs[4], extrinsic)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=5)
+    parity_passes(b, jobs[5])
+
+    # byte 1 alone written to 0 cancels, and byte 0 alone moves an arm
+    fields = PARITY_ARM | 3
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=6)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | extrinsic, after_cpl=6)
+    b.action_write("PARITY_INJECT", 0, 0, after_cpl=6, strobe=0x2)
+    b.action_expect("PARITY_INJECT", 0, fields, extrinsic, after_cpl=6)
+    b.action_write("PARITY_INJECT", 0, PARITY_ARM | decoder_input, after_cpl=6)
+    b.action_write("PARITY_INJECT", 0, staging, after_cpl=6, strobe=0x1)
+    b.action_expect("PARITY_INJECT", 0, fields, PARITY_ARM | staging, after_cpl=6)
+    parity_poisoned(b, jobs[6], staging)
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=7)
+    parity_passes(b, jobs[7])
+    b.action_expect("PARITY_INJECT", 0, PARITY_ARM, 0, after_cpl=8)
+    b.notes.append("DEC_CTRL cap 2 without early stop; six QPSK jobs at M 6 on carrier 0"
+                   " subframes 341 to 346, each posted after the completion before it;"
+                   " PARITY_INJECT is armed for the extrinsic memory and then written with the"
+                   " staging memory and bit 8 set before the first job, so the first job"
+                   " completes PARITY_ERROR from a staging parity error and the second passes;"
+                   " after the second completion it is armed twice for the decoder input"
+                   " memory, so the third job completes PARITY_ERROR and the fourth passes;"
+                   " after the fourth completion it is armed for the staging memory and moved"
+                   " to the extrinsic memory, so the fifth job completes PARITY_ERROR from a"
+                   " decoder parity error and the sixth passes; after the sixth completion it"
+                   " is armed for the extrinsic memory and written with byte 1 alone to 0,"
+                   " which must read back as memory 2 with bit 8 clear, then armed for the"
+                   " decoder input memory and written with byte 0 alone to the staging"
+                   " memory, which must read back as memory 0 with bit 8 set, so the seventh"
+                   " job completes PARITY_ERROR from a staging parity error and the eighth"
+                   " passes; bit 8 must read set after every arm and clear after every"
+                   " poisoned job and before every arm")
     return b
 
 
@@ -2338,6 +2442,7 @@ CASES = {
     "parity_decoder_input": case_parity_decoder_input,
     "parity_extrinsic": case_parity_extrinsic,
     "parity_cancel": case_parity_cancel,
+    "parity_move": case_parity_move,
     "dec_watchdog": case_dec_watchdog,
     "iter_cap": case_iter_cap,
     "output_error": case_output_error,

@@ -556,6 +556,7 @@ def cases_expect_their_outcomes():
         "parity_decoder_input": [0, 0, 8, 0],
         "parity_extrinsic": [0, 0, 8, 0],
         "parity_cancel": [0, 0, 0, 0, 8],
+        "parity_move": [8, 0, 8, 0, 8, 0, 8, 0],
         "dec_watchdog": [7, 0],
         "iter_cap": [0, 0],
         "output_error": [9, 0, 0],
