@@ -537,6 +537,12 @@ module tb_mh_bdm #(
   // cycle with the response offered
   task automatic axil_write_at(input logic [15:0] addr, input logic [31:0] data,
                                output longint taken_cycle, output longint bvalid_cycle);
+    axil_write_strobe_at(addr, data, 4'hF, taken_cycle, bvalid_cycle);
+  endtask
+
+  task automatic axil_write_strobe_at(input logic [15:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strobe, output longint taken_cycle,
+                                      output longint bvalid_cycle);
     longint start;
     bit aw_done;
     bit w_done;
@@ -549,7 +555,7 @@ module tb_mh_bdm #(
     w_done = 1'b0;
     axil_awaddr  <= addr;
     axil_wdata   <= data;
-    axil_wstrb   <= 4'hF;
+    axil_wstrb   <= strobe;
 
     // address and data start independently under backpressure
     axil_awvalid <= !stall();
@@ -1553,17 +1559,23 @@ module tb_mh_bdm #(
       end
       while (!cpl_reached(after_cpl) || markers[0] < after_sf || tb_cycle < after_cycles)
       @(posedge clk);
-      if (tokens[3] == "W" && tokens.size() == 7 && $sscanf(
+      if (tokens[3] == "W" && (tokens.size() == 7 || tokens.size() == 8) && $sscanf(
               {tokens[5], " ", tokens[6]}, "%h %h", index, value
           ) == 2) begin
-        if (mh_reg_addr(tokens[4], index) < 0)
+        // an optional eighth word gives the byte strobe, all four bytes by default
+        logic [3:0] strobe;
+        strobe = 4'hF;
+        if (tokens.size() == 8 && $sscanf(tokens[7], "%h", strobe) != 1)
+          fail($sformatf("actions.txt: unparsed line '%s'", actions[next_action]));
+        else if (mh_reg_addr(tokens[4], index) < 0)
           fail($sformatf(
                "actions.txt: register %s[%0d] unknown to the register header", tokens[4], index));
         else begin
           longint taken_cycle;
           longint bvalid_cycle;
-          note($sformatf("action: %s[%0d] = %h", tokens[4], index, value));
-          axil_write_at(reg_addr(tokens[4], index), value, taken_cycle, bvalid_cycle);
+          note($sformatf("action: %s[%0d] = %h, strobe %h", tokens[4], index, value, strobe));
+          axil_write_strobe_at(reg_addr(tokens[4], index), value, strobe, taken_cycle,
+                               bvalid_cycle);
           if (tokens[4] == "CAR_CTRL" && mh_field_get("CAR_CTRL_ABORT", value) != 0 &&
               index < N_CARRIERS) begin
             abort_cycle[index] = tb_cycle;
