@@ -472,8 +472,10 @@ def case_files_follow_the_contract():
         for row in rows("actions.txt"):
             assert all(field.isdigit() for field in row[:3]), (name, row)
             if row[3] == "W":
-                assert len(row) == 7 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
+                assert len(row) in (7, 8) and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
                 int(row[5], 16), int(row[6], 16)
+                if len(row) == 8:
+                    assert 0 < int(row[7], 16) < 16, (name, row)
             elif row[3] in ("A", "B"):
                 assert len(row) == 6 and int(row[4], 16) < int(row[5], 16), (name, row)
             elif row[3] == "S":
