@@ -474,8 +474,10 @@ def case_files_follow_the_contract():
         for row in rows("actions.txt"):
             assert all(field.isdigit() for field in row[:3]), (name, row)
             if row[3] == "W":
-                assert len(row) == 7 and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
+                assert len(row) in (7, 8) and re.fullmatch("[A-Z][A-Z0-9_]*", row[4]), (name, row)
                 int(row[5], 16), int(row[6], 16)
+                if len(row) == 8:
+                    assert 0 < int(row[7], 16) < 16, (name, row)
             elif row[3] in ("A", "B"):
                 assert len(row) == 6 and int(row[4], 16) < int(row[5], 16), (name, row)
             elif row[3] == "S":
@@ -558,6 +560,7 @@ def cases_expect_their_outcomes():
         "parity_decoder_input": [0, 0, 8, 0],
         "parity_extrinsic": [0, 0, 8, 0],
         "parity_cancel": [0, 0, 0, 0, 8],
+        "parity_move": [8, 0, 8, 0, 8, 0, 8, 0],
         "dec_watchdog": [7, 0],
         "iter_cap": [0, 0],
         "output_error": [9, 0, 0],
