@@ -277,7 +277,7 @@ that covers each case, or says that none does yet.
      - ``PARITY_INJECT`` written with bit 8 in the cycle in which an injected write clears it: the write wins, bit 8 reads 1, but no injection is handed over, because a new one starts only when bit 8 rises. A test that waits for bit 8 to clear then waits for ever. A write of bit 8 to 0, or of another memory, after arming neither cancels nor moves the injection that the memory already holds.
      - minor
      - Every write of the register withdraws the injection in all three memories in its own cycle and then arms the memory that it names, so a write of bit 8 to 0 cancels, a write that names another memory moves the injection, and bit 8 reads 1 exactly while a memory holds one. A store in the cycle of the write keeps its flipped parity, and the write applies after it. The specification (Concurrent requests) states the rule.
-     - ``make unit T=regs`` (arm, store, cancel, moves to another memory and to memory 3, re-arm, and writes in the exact cycle of a store that move, cancel and re-arm, all against stand-in memories with bit 8 compared in every cycle), ``make top T=parity_cancel`` (bit 8 written back to 0 in each memory and a move to memory 3, then four jobs pass), assertions ``a_parity_stored_held``, ``a_parity_one_held`` and ``a_parity_arm_held`` of ``mh_bdm``, which every top-level case runs, and cover points ``c_parity_cancel``, ``c_parity_move``, ``c_parity_rearm`` and ``c_parity_write_with_store``. No top-level case writes the register in the cycle of a store, so that cycle has run against the stand-in memories of the mh_regs unit test only, not against the memories of mh_rrec and mh_tdec.
+     - ``make unit T=regs`` (arm, store, cancel, moves to another memory and to memory 3, re-arm, and writes in the exact cycle of a store that move, cancel and re-arm, all against stand-in memories with bit 8 compared in every cycle), ``make top T=parity_cancel`` (bit 8 written back to 0 in each memory and a move to memory 3, then four jobs pass), ``make top T=parity_move`` (moves between memories, a repeated arm that poisons one job, and byte-strobed writes that cancel or move, with the poisoning memory checked for each job), assertions ``a_parity_stored_held``, ``a_parity_one_held`` and ``a_parity_arm_held`` of ``mh_bdm``, which every top-level case runs, and cover points ``c_parity_cancel``, ``c_parity_move``, ``c_parity_rearm`` and ``c_parity_write_with_store``. No top-level case writes the register in the cycle of a store, so that cycle has run against the stand-in memories of the mh_regs unit test only, not against the memories of mh_rrec and mh_tdec.
    * - C24
      - A descriptor that breaks an ILLEGAL rule on a process owned by another job, a carrier abort written while a descriptor of that carrier is being admitted, and a register read taken in the same cycle as a write of that register had no stated outcome. The RTL checks every rule but the stored ``TB_SIZE`` before the process is looked up, and the abort kills only the jobs that hold a slot in the cycle after the write's ``BVALID`` is first asserted.
      - minor
