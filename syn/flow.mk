@@ -104,13 +104,16 @@ GLS_TOP_DIR := $(abspath $(BUILD))/gls/top_$(GLS_TOP_NAME)
 GLS_TOP_MODULES = $(shell sed -n 's/^module \\\?\([A-Za-z0-9_]*\).*/\1/p' $(GLS_NETLIST))
 GLS_TOP_RTL = $(filter-out $(addprefix %/,$(addsuffix .sv,$(GLS_TOP_MODULES))), \
   $(shell sed -n 's/^-f //p' rtl/mh.f | xargs cat))
+# The C++ of a netlist is compiled without optimization, because at -O1 one file of a large netlist
+# takes the compiler several gigabytes.
+GLS_TOP_VFLAGS ?= $(GLS_VFLAGS) -CFLAGS -O0
 
 gls-top: $(GLS_NETLIST)
 	@mkdir -p $(GLS_TOP_DIR)
 	$(PYTHON) syn/ram/check/macros.py $(GLS_TOP_DIR)/macros.sv
 	$(PYTHON) dv/gls/wrap.py $(GLS_NETLIST) $(GLS_UNIT) $(or $(wildcard dv/gls/$(GLS_TOP_NAME).probes),-) \
 	  $(GLS_TOP_DIR)/gate.v $(GLS_TOP_DIR)/wrapper.sv $(GLS_UNIT_RTL)
-	$(VERILATOR) $(GLS_VFLAGS) $(GLS_TOP_RTL) $(GLS_TOP_DIR)/macros.sv $(GLS_TOP_DIR)/gate.v \
+	$(VERILATOR) $(GLS_TOP_VFLAGS) $(GLS_TOP_RTL) $(GLS_TOP_DIR)/macros.sv $(GLS_TOP_DIR)/gate.v \
 	  $(GLS_TOP_DIR)/wrapper.sv $(ASAP7_MODELS_VERILATOR) $(TOP_SOURCES) $(abspath $(TOP_DPI)) \
 	  -CFLAGS -I$(abspath sw) --top-module tb_mh_bdm -Mdir $(GLS_TOP_DIR)/obj \
 	  > $(GLS_TOP_DIR)/build.log 2>&1 || (tail -30 $(GLS_TOP_DIR)/build.log; exit 1)

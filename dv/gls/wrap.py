@@ -24,6 +24,11 @@ The wrapper checks that a clock edge in reset leaves bit 0 alone set.
 Given the unit's RTL, the wrapper takes its package imports and parameters, so that an instance
 that sets them (mh_bdm sets N_REQ of mh_bus) elaborates. The netlist was synthesized with the
 default values, and the wrapper stops the simulation when an instance sets another value.
+
+Given the unit's RTL, a port that the RTL declares with a named type (a structure or an enum)
+keeps that type on the wrapper, so that a testbench can read its fields through the hierarchy
+(the top-level testbench reads o_bits.last of mh_tdec). The netlist has such a port as a plain
+vector of the same width, which the wrapper checks.
 """
 import re
 import sys
@@ -60,9 +65,13 @@ def port_lines(name, path, text):
     return [f"  logic {name};", f"  assign {name} = gate.{instance}.{port};"]
 
 
+def strip_comments(text):
+    return re.sub(r"//[^\n]*", "", re.sub(r"/\*.*?\*/", "", text, flags=re.S))
+
+
 def rtl_header(path, unit):
     """Package imports and parameter declarations (type, name, default) of the unit's RTL."""
-    text = re.sub(r"//[^\n]*", "", open(path).read())
+    text = strip_comments(open(path).read())
     head = re.search(rf"^module {re.escape(unit)}\b", text, re.M)
     if not head:
         sys.exit(f"wrap: module {unit} not found in {path}")
@@ -77,6 +86,30 @@ def rtl_header(path, unit):
                 sys.exit(f"wrap: parameter not understood in {path}: {decl.strip()}")
             params.append(found.groups())
     return imports, params
+
+
+def rtl_port_types(path, unit):
+    """Named type of each port of the unit's RTL that is not declared as logic."""
+    text = strip_comments(open(path).read())
+    head = re.search(rf"^module {re.escape(unit)}\b", text, re.M)
+    if not head:
+        sys.exit(f"wrap: module {unit} not found in {path}")
+    rest = text[head.end():]
+    block = re.match(r"(?:\s*import\s+\w+::\*;)*\s*(?:#\(.*?\)\s*)?\((.*?)\);", rest, re.S)
+    if not block:
+        sys.exit(f"wrap: port list of {unit} not found in {path}")
+    types = {}
+    for decl in block.group(1).split(","):
+        found = re.match(r"\s*(input|output)\s+(.*?)\s*(\w+)\s*$", decl, re.S)
+        if not found:
+            sys.exit(f"wrap: port not understood in {path}: {decl.strip()}")
+        kind = " ".join(found.group(2).split())
+        if not kind or re.match(r"(logic|wire|bit)\b|\[", kind):
+            continue
+        if not re.fullmatch(r"(\w+::)?\w+(\s*\[[^\]]+\])*", kind):
+            sys.exit(f"wrap: port type not understood in {path}: {kind}")
+        types[found.group(3)] = kind
+    return types
 
 
 def rtl_struct(path, unit, type_name):
@@ -153,8 +186,12 @@ def probe_lines(spec, text, rtl=None, unit=None):
 def main():
     netlist, unit, probes, netlist_out, wrapper_out = sys.argv[1:6]
     imports, params = rtl_header(sys.argv[6], unit) if len(sys.argv) > 6 else ([], [])
+    types = rtl_port_types(sys.argv[6], unit) if len(sys.argv) > 6 else {}
     text = open(netlist).read()
     ports = read_ports(text, unit)
+    missing = set(types) - {name for _, _, name in ports}
+    if missing:
+        sys.exit(f"wrap: ports of the RTL not in the netlist: {' '.join(sorted(missing))}")
     renamed, count = re.subn(rf"^module {re.escape(unit)}(\s*\()", rf"module {unit}_gate\1", text,
                              flags=re.M)
     if count != 1:
@@ -170,11 +207,32 @@ def main():
         lines.append("(")
     else:
         lines[-1] += " ("
-    lines.append(",\n".join(f"    {direction} wire {width} {name}".replace("  ", " ")
+    lines.append(",\n".join("    " + " ".join(part for part in (direction, types.get(name) or "wire",
+                                                                  "" if name in types else width, name) if part)
                              for direction, width, name in ports))
-    lines += [");", "", f"  {unit}_gate gate ("]
-    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
+    lines.append(");")
+
+    # typed outputs through a vector of the netlist's width
+    typed_outputs = [(width, name) for direction, width, name in ports
+                     if direction == "output" and name in types]
+    if typed_outputs:
+        lines.append("")
+    for width, name in typed_outputs:
+        cast = f"{types[name]}'({name}_gate)" if "[" not in types[name] else f"{name}_gate"
+        lines += [f"  wire {width + ' ' if width else ''}{name}_gate;", f"  assign {name} = {cast};"]
+
+    lines += ["", f"  {unit}_gate gate ("]
+    lines.append(",\n".join(f"      .{name}({name}_gate)" if (width, name) in typed_outputs else
+                             f"      .{name}({name})" for _, width, name in ports))
     lines += ["  );", ""]
+    for direction, width, name in ports:
+        if name in types:
+            msb, lsb = map(int, width[1:-1].split(":")) if width else (0, 0)
+            bits = abs(msb - lsb) + 1
+            lines += ["  initial begin",
+                      f"    if ($bits({name}) != {bits}) $fatal(1, \"{unit}: {name} has {bits} bits in "
+                      f"the netlist\");",
+                      "  end"]
     for kind, name, value in params:
         lines += ["  initial begin",
                   f"    if ({name} != ({value})) $fatal(1, \"{unit}: the netlist holds {name} = {value}\");",
