@@ -7,7 +7,7 @@ unit_netlist = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 GLUE_YOSYS := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
 GLUE_NETLIST := $(WHOLE)/glue.v
 
-.PHONY: synth-whole synth-glue gls gls-reset gls-top gls-top-run
+.PHONY: synth-whole synth-glue gls gls-reset gls-top gls-top-build gls-top-run
 
 # A unit netlist is made by the unit synthesis when it is missing. One synthesis runs at a time.
 define unit_netlist_rule
@@ -108,7 +108,10 @@ GLS_TOP_RTL = $(filter-out $(addprefix %/,$(addsuffix .sv,$(GLS_TOP_MODULES))), 
 # takes the compiler several gigabytes.
 GLS_TOP_VFLAGS ?= $(GLS_VFLAGS) -CFLAGS -O0
 
-gls-top: $(GLS_NETLIST)
+gls-top: gls-top-build
+	$(MAKE) --no-print-directory gls-top-run T=$(GLS_TOP_T)
+
+gls-top-build: $(GLS_NETLIST)
 	@mkdir -p $(GLS_TOP_DIR)
 	$(PYTHON) syn/ram/check/macros.py $(GLS_TOP_DIR)/macros.sv
 	$(PYTHON) dv/gls/wrap.py $(GLS_NETLIST) $(GLS_UNIT) $(or $(wildcard dv/gls/$(GLS_TOP_NAME).probes),-) \
@@ -117,7 +120,6 @@ gls-top: $(GLS_NETLIST)
 	  $(GLS_TOP_DIR)/wrapper.sv $(ASAP7_MODELS_VERILATOR) $(TOP_SOURCES) $(abspath $(TOP_DPI)) \
 	  -CFLAGS -I$(abspath sw) --top-module tb_mh_bdm -Mdir $(GLS_TOP_DIR)/obj \
 	  > $(GLS_TOP_DIR)/build.log 2>&1 || (tail -30 $(GLS_TOP_DIR)/build.log; exit 1)
-	$(MAKE) --no-print-directory gls-top-run T=$(GLS_TOP_T)
 
 gls-top-run:
 	@test -n "$(TOP_LINE)" || (echo "test $(T) is not in dv/top/tests.txt"; exit 1)
