@@ -388,7 +388,7 @@ and not every unit has a routed layout.
 - A `PARITY_INJECT` write in the cycle in which a memory stores its
   injection has run only against the stand-in memories of `make unit T=regs`.
   No top-level case can time that cycle, and the unit tests of mh_rrec and
-  mh_tdec leave the withdrawal input at its default of 0.
+  mh_tdec tie the withdrawal input to 0.
 - `make coverage`, `.ci/run`, `make mutants` and the unit synthesis of
   mh_regs, mh_rrec and mh_tdec have not run since `PARITY_INJECT` withdraws
   its injection on every write and `mh_seg` asserts its range. The coverage
