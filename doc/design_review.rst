@@ -303,3 +303,8 @@ that covers each case, or says that none does yet.
      - serious
      - Fixed. ``mh_harq_fetch`` keeps a read request that was offered and not taken in the previous cycle offered across an abort, with its address and length unchanged, until the interconnect takes it. Its beats are then discarded with the other reads of the abandoned pass, and the engine stays busy until they have returned, so ``mh_harq_comb`` starts no new fetch and the request address is not overwritten while it waits. ``a_ar_hold`` no longer exempts the cycle after an abort. A fetch that is not aborted issues its requests in the same cycles as before, because the added term only repeats a request that is already offered.
      - ``make unit T=harq`` (SLVERR on the first burst of a K = 6,144 retransmission while AR ready is held low, then a retransmission of another process: on the RTL before the change the testbench finds the waiting request withdrawn and ``a_ar_hold`` fires, after it the request is taken when ready returns, its data is discarded and the next fetch waits for it). ``make top T=fetch_error_stalled``, ``T=random_wide_5`` and ``T=random_wide_16`` pass, as do ``T=fetch_error``, ``T=fetch_error_slow``, ``T=retx_after_fetch_flush``, ``T=harq_write_error``, ``T=abort_writeback``, ``T=abort_retx_combined``, ``T=qpsk_retx`` and ``T=random_1``
+   * - C29
+     - An encode job killed 100 or 200 cycles after it is taken, while the TB beats of the job taken before it (two code blocks of K = 6,144) wait in the reader's beat buffer for the fill stage. The killed job's read bursts are answered soon after the kill or were answered before it, but the reader shows its slot busy until its beats reach the head of the buffer and are discarded, which follows the encoding of the job ahead. The slot is released 2,509 to 6,890 cycles after the kill, while the specification (Kill path) lets a unit wait only for the bus requests that it has already issued and the completion of a killed job is due within 4,000 cycles.
+     - serious
+     - Fixed. Each burst record of ``mh_enc_reader`` carries a drop mark, set while its slot is dropped and kept until the record is reused, and an arrival mark, set by its last beat. A record with both marks no longer holds its slot busy, and the drop mark discards its beats at the head of the buffer, also after the slot has been given to a new job. An assertion at the end of ``mh_enc_reader`` checks that no job is started in a slot that still has a record without a drop mark. An INPUT_ERROR or OUTPUT_ERROR completion likewise no longer waits for the job's beats to be discarded.
+     - ``make unit T=enc``, jobs killed 40, 100 and 200 cycles after they are taken behind a job of two code blocks of K = 6,144 (before the killed job's read is issued, while it is under way, and after it has been answered): on the RTL before the change the last two hold their slots 2,609 and 2,509 cycles against the 400 that the test allows, after it 18 and 1 cycles. The same testbench built by hand on the RTL without ``MH_TB_INTERNAL``, as the netlist build is, passes, with its queue cases killed 100 cycles after the take. No netlist of the changed RTL has been run. ``make top T=random_enc_1``, ``T=encode_errors`` and ``T=encode_roundtrip`` pass.

@@ -60,13 +60,16 @@ module mh_enc_reader
   logic                     ar_fire;
 
   // burst records from request to consumption
-  record_t                  rec_r        [N_RECORDS];
+  record_t                  rec_r         [N_RECORDS];
   logic    [ REC_PTR_W-1:0] rec_wr_r;
   logic    [ REC_PTR_W-1:0] rec_recv_r;
   logic    [ REC_PTR_W-1:0] rec_head_r;
   logic    [ REC_CNT_W-1:0] rec_count_r;
   logic    [   BURST_W-1:0] recv_beat_r;
   logic    [   BURST_W-1:0] head_beat_r;
+  logic    [ N_RECORDS-1:0] rec_drop_r;
+  logic    [ N_RECORDS-1:0] rec_arrived_r;
+  logic    [ N_RECORDS-1:0] rec_held;
 
   // beat fifo
   logic    [FIFO_PTR_W-1:0] fifo_wr_r;
@@ -126,7 +129,7 @@ module mh_enc_reader
   assign o_ar_id = '0;
 
   // records, pushed when the request is raised
-  assign head_dead = i_dead[rec_r[rec_head_r].slot];
+  assign head_dead = rec_drop_r[rec_head_r] || i_dead[rec_r[rec_head_r].slot];
   assign pop = (fifo_count_r != '0) && (head_dead || i_beat_req);
   assign pop_live = pop && !head_dead;
   assign rec_pop = pop && (head_beat_r == rec_r[rec_head_r].len);
@@ -135,6 +138,27 @@ module mh_enc_reader
     if (can_issue) begin
       rec_r[rec_wr_r].slot <= job_slot_r;
       rec_r[rec_wr_r].len  <= BURST_W'(burst_beats - 1'b1);
+    end
+  end
+
+  // drop and arrival marks
+  // A record of a dropped job keeps its own mark, so its beats are still discarded at the head
+  // after the slot has been freed and given to a new job. Its slot is freed once the burst is
+  // back, not when its beats reach the head behind another job's beats.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_drop_r <= '0;
+      rec_arrived_r <= '0;
+    end else begin
+      for (int n = 0; n < N_RECORDS; n++) begin
+        if (can_issue && rec_wr_r == REC_PTR_W'(n)) begin
+          rec_drop_r[n] <= 1'b0;
+          rec_arrived_r[n] <= 1'b0;
+        end else begin
+          if (i_dead[rec_r[n].slot]) rec_drop_r[n] <= 1'b1;
+          if (i_r_valid && i_r_last && rec_recv_r == REC_PTR_W'(n)) rec_arrived_r[n] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -207,18 +231,26 @@ module mh_enc_reader
   assign o_err_valid  = err_valid_r;
   assign o_err_slot   = err_slot_r;
 
-  // slots with reads not yet consumed or discarded
+  // slots with reads not yet consumed, and dropped slots with reads not yet returned
   always_comb begin
     o_busy = '0;
     if (job_active_r || ar_valid_r) o_busy[job_slot_r] = 1'b1;
     for (int n = 0; n < N_RECORDS; n++) begin
-      if (REC_PTR_W'(n - int'(rec_head_r)) < REC_PTR_W'(rec_count_r) ||
-          rec_count_r == REC_CNT_W'(N_RECORDS))
-        o_busy[rec_r[n].slot] = 1'b1;
+      rec_held[n] = REC_PTR_W'(n - int'(rec_head_r)) < REC_PTR_W'(rec_count_r) ||
+          rec_count_r == REC_CNT_W'(N_RECORDS);
+      if (rec_held[n] && !(rec_drop_r[n] && rec_arrived_r[n])) o_busy[rec_r[n].slot] = 1'b1;
     end
   end
 
 `ifndef SYNTHESIS
+  logic slot_reused;
+
+  always_comb begin
+    slot_reused = 1'b0;
+    for (int n = 0; n < N_RECORDS; n++)
+    if (rec_held[n] && !rec_drop_r[n] && rec_r[n].slot == i_slot) slot_reused = 1'b1;
+  end
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !job_active_r);
   a_no_overflow :
@@ -238,6 +270,8 @@ module mh_enc_reader
   ) && $stable(
       o_ar_len
   ));
+  a_start_records_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !slot_reused);
   a_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ar_valid |-> {1'b0, o_ar_addr[11:5]} + {4'd0, o_ar_len[3:0]} < 9'd128);

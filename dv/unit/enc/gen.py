@@ -131,6 +131,14 @@ def main():
         jobs.append(dict(kind=KILL, tb=400, mod=0, m=2, rv=0, kill_after=mode))
         jobs.append(dict(kind=NORMAL, tb=800, mod=1, m=3, rv=2))
 
+    # the same queue cases killed at fixed delays after the take, which need no probe and so run
+    # in the netlist build too; here they come before the killed job's read is issued (40), while
+    # it is under way (100) and after its beats are back behind those of the job before it (200)
+    for delay in (40, 100, 200):
+        jobs.append(dict(kind=NORMAL, tb=6120 * 2 - 24, mod=3, m=100, rv=3))
+        jobs.append(dict(kind=KILL, tb=400, mod=0, m=2, rv=0, kill_after=delay))
+        jobs.append(dict(kind=NORMAL, tb=800, mod=1, m=3, rv=2))
+
     # C = 7, which never divides 144 M, so the last code block takes the larger E
     jobs.append(dict(kind=NORMAL, tb=40000, mod=2, m=100, rv=2))
 

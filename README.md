@@ -274,14 +274,9 @@ and not every unit has a routed layout.
   mh_tdec (memory of the shared machine, the size of their builds), and the
   unit tests of mh_idft and mh_tdec have not run on their netlists, whose
   builds did not get one of the machine's two slots for large builds. The
-  unit test of mh_enc fails on its netlist: its netlist build kills the jobs
-  of the queue cases 100 cycles after they are taken instead of at their
-  queue states, and two such kills (jobs 221 and 224) leave their slots busy
-  6,890 and 2,609 cycles, above the 400 that the test allows. The same testbench without
-  `MH_TB_INTERNAL` fails in the same way on the RTL (same two jobs, same
-  cycle counts), so these kills expose a behaviour of the RTL, not of the
-  netlist. The cause has not been traced, and whether the 400-cycle bound
-  should hold for a kill at that time has not been decided. The unit testbenches of mh_crc and mh_ctl draw from the simulator's
+  unit test of mh_enc has not run on a netlist of its current RTL, whose
+  reader was changed for case C29 of the design review. Built by hand without
+  `MH_TB_INTERNAL` on the RTL, as its netlist build is, the test passes. The unit testbenches of mh_crc and mh_ctl draw from the simulator's
   shared random generator in several processes, so their netlist runs differ
   from the RTL runs in cycle numbers. A unit testbench reads signals inside
   the unit only in its RTL build (`MH_TB_INTERNAL`), so its netlist run leaves
