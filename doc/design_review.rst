@@ -14,8 +14,9 @@ specification's register, concurrency and completion-bound sections, C22 to
 C24 from a check of every register, descriptor and completion field of the
 specification against the RTL and the register header, C25 from a monitor of
 the kill cases, C26 from a second such check before the release, and C27 from
-the top-level cases written for C26, and C28 from random traffic with every
-setting drawn from its register range. The last column names the test or run
+the top-level cases written for C26, C28 from random traffic with every
+setting drawn from its register range, and C29 from the port-timed kills of
+the mh_enc unit test that its netlist build uses. The last column names the test or run
 that covers each case, or says that none does yet.
 
 .. list-table::
