@@ -234,7 +234,7 @@ taken while other builds shared the cores, so their run times say little.
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 100 % of lines and branches except mh_rrec at 99.8 % of lines (586 of 587), all 82 cover points hit, on this revision's RTL, as the test step of `.ci/run` (94 tests passed; the known failure `parity_cancel` leaves no coverage data and is left out of the figures) | `make coverage` |
 | Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +477 ps with 286,097 cells, 26,949 flip-flops and 277 macros on this round's RTL (+472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64, and 371,638 cells, 45,326 flip-flops and 273 macros before that); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +607 ps with 20,227 cells and mh_ctl +378 ps with 108,389 cells (worst paths from `i_fe_job_ready` to its dispatch flags), both after output write errors became kill requests; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_ctl +565 ps, into mh_idft +1,249 ps, no failing endpoint; 1,338,014 cells, 154,245 flip-flops, 479 macros, 623,622 µm²; 16 minutes and 4.5 GB in OpenSTA; unbuffered reset path +189 ps into mh_ctl; linked with the mh_crc netlist from before the C27 change of mh_crc | `make synth-whole` |
-| Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met, every net routed and no DRC violation: mh_bus (setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells), mh_crc (+199.6 and +15.5 ps, 23,049 cells, 7 macros, on the RTL before output write errors became kills), mh_harq (+309.5 and +9.8 ps, 42,872 cells, 13 macros), mh_eq (+629.5 and +1.6 ps, 43,636 cells), and the decoder's sub-modules mh_tdec_input (+250.4 and +4.0 ps, 5,648 cells, 12 macros, before its C27 change) mh_tdec_setup (+1,002.9 and +12.7 ps, 3,561 cells) mh_tdec_seq (+363.7 and +12.1 ps, 26,676 cells, four lanes) mh_tdec_hard (+448.9 and +27.9 ps, 22,682 cells, one lane) and mh_tdec_core (+174.9 and +25.3 ps, 48,691 cells, 15 macros, two lanes); the reduced mh_fft (+360.8 and +16.0 ps, 33,552 cells, 17 macros, two of five stage pairs); and the reduced mh_idft (+194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB, second run, after a 9.2 ps hold miss in the first); the other units and sub-modules not finished (known issues) | `make pnr UNIT=<module>` |
+| Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met, every net routed and no DRC violation: mh_bus (setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells), mh_crc (+199.6 and +15.5 ps, 23,049 cells, 7 macros, on the RTL before output write errors became kills), mh_harq (+309.5 and +9.8 ps, 42,872 cells, 13 macros), mh_eq (+629.5 and +1.6 ps, 43,636 cells), and the decoder's sub-modules mh_tdec_input (+273.8 and +20.9 ps, 5,970 cells, 12 macros, on the RTL before its `PARITY_INJECT` withdrawal input) mh_tdec_setup (+1,002.9 and +12.7 ps, 3,561 cells) mh_tdec_seq (+363.7 and +12.1 ps, 26,676 cells, four lanes) mh_tdec_hard (+448.9 and +27.9 ps, 22,682 cells, one lane) and mh_tdec_core (+174.9 and +25.3 ps, 48,691 cells, 15 macros, two lanes); the mh_chest part mh_chest_stream (+653.5 and +22.2 ps, 17,383 cells); the reduced mh_fft (+360.8 and +16.0 ps, 33,552 cells, 17 macros, two of five stage pairs); and the reduced mh_idft (+194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB, second run, after a 9.2 ps hold miss in the first); the other units and sub-modules not finished (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, with the reads inside the unit that a netlist lacks left out (`MH_TB_INTERNAL`); those of mh_chest and mh_rrec print the same lines as the RTL run, every cycle number included, and that of mh_harq the same lines up to a read stall that ends 3 cycles earlier; a top-level test equal to the RTL run on the netlists of ten units, `output_error` on those of mh_crc and mh_ctl after output write errors became kills (mh_crc before its C27 change); the unit tests of mh_crc and mh_ctl on their netlists differ from the RTL run in cycle numbers only, because their testbenches share the simulator's random generator; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 62 minutes on the previous revision (82 tests); not run again on this revision, whose eight-core run took 125 processor minutes against 102 on the previous one | `.ci/run` |
 | `.ci/run` on eight cores (`JOBS=6`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 32 minutes (125 processor minutes) on the shared machine with two to four layouts routing beside it: formal 6.9 beside the static checks, `make coverage` 31.8 (94 passed, 0 failed, one known failure), `make mutants` 8.5 beside it (rows 1 to 162, 131 caught, 18 proved, none surviving) | `.ci/run` |
@@ -256,18 +256,18 @@ and not every unit has a routed layout.
   stages, the three parts of mh_chest and five sub-modules of mh_tdec (with
   one, two, four or sixteen lanes and the memory depths of the 16-engine
   build) one by one. Routed and met: mh_bus, mh_harq and mh_eq whole, the
-  reduced mh_idft (second run, with the hold margin), and mh_tdec_input,
-  mh_tdec_setup, mh_tdec_seq, mh_tdec_hard and mh_tdec_core, and the reduced
-  mh_fft. mh_crc met on the RTL before
-  output write errors became kills, and runs again on this RTL. mh_ctl,
-  mh_crc, mh_tdec_input (again, after its C27 change) and mh_demap were in
-  the flow at the end of this round, and
-  mh_enc, mh_regs, mh_ingress, mh_rrec, the parts of mh_chest and the
-  mh_idft stages have not been run on this round's RTL. Detailed routing holds memory
-  in proportion to the die area, up to about 19 GB for the 57,000 µm² core
-  of the reduced mh_idft, and takes one to two and a half hours for a unit
-  of 20,000 to 45,000 cells here, so at most two routes run side by side on
-  this machine.
+  reduced mh_idft (second run, with the hold margin), the reduced mh_fft,
+  mh_tdec_input, mh_tdec_setup, mh_tdec_seq, mh_tdec_hard and mh_tdec_core,
+  and mh_chest_stream. mh_crc met on the RTL before output write errors
+  became kills, mh_harq on the RTL before its held read request, and
+  mh_tdec_input on the RTL before its `PARITY_INJECT` withdrawal input; none
+  has been laid out again since. mh_ctl (reduced) was in detailed routing
+  when this revision was made. mh_enc, mh_regs, mh_ingress, mh_rrec,
+  mh_demap, mh_chest_est, mh_chest_store and the mh_idft stages have no
+  finished layout. Detailed routing holds memory in proportion to the die
+  area, up to about 19 GB for the 57,000 µm² core of the reduced mh_idft,
+  and takes half an hour to three and a half hours for a unit of 5,000 to
+  45,000 cells here, so at most two routes run side by side on this machine.
 - The synthesized netlist does not run a top-level test: the linked design of
   about 1.2 million cells would need about 23 GB to build in Verilator
   (`syn/README.rst`). `make gls-top` has not run mh_chest, mh_enc, mh_idft or
