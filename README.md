@@ -232,7 +232,7 @@ taken while other builds shared the cores, so their run times say little.
 | Formal proofs | every proof decided | every target proved, every broken copy fails (`dv/formal/README.rst`) | `make formal` |
 | Deliberate one-line faults | at least 8 rows per unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (127 drawn, 22 chosen, 10 restored): 139 caught by their test, 20 proved equivalent (5 with eqy, 8 with Yosys induction, 7 with SymbiYosys miters), none surviving and none waived | `make mutants` and `make mutants-eqy` for rows 1 to 162, `scripts/mutants.py run` and `prove` with the ids of rows 163 to 172 for those rows |
 | Coverage | 90 % of lines and branches per unit, every cover point hit | every RTL folder at 100 % of lines and branches except mh_rrec at 99.8 % of lines (586 of 587), all 82 cover points hit, on this revision's RTL, as the test step of `.ci/run` (94 tests passed; the known failure `parity_cancel` leaves no coverage data and is left out of the figures) | `make coverage` |
-| Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_tdec +477 ps with 286,097 cells, 26,949 flip-flops and 277 macros on this round's RTL (+472 ps with 284,477 cells, 26,928 flip-flops and 277 macros after its decision buffers moved onto four fakeregfile_128x64, and 371,638 cells, 45,326 flip-flops and 273 macros before that); mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros after its input register and area changes (+83 ps with 411,118 cells and 41,649 flip-flops before); mh_rrec +396 ps with its parity report; mh_ingress +368 ps, the least margin; mh_crc +607 ps with 20,227 cells and mh_ctl +378 ps with 108,389 cells (worst paths from `i_fe_job_ready` to its dispatch flags), both after output write errors became kill requests; table in `syn/README.rst` | `make synth UNIT=<module>` |
+| Unit synthesis, ASAP7 slow corner, before placement | 2.504 ns | every unit meets timing; mh_enc +255 ps with 104,233 cells (worst paths from `i_kill_slot` into its selection stage), mh_ingress +368 ps, mh_ctl +378 ps with 108,389 cells, mh_tdec +395 ps with 284,104 cells, 26,943 flip-flops and 277 macros, mh_rrec +452 ps, mh_regs +461 ps, mh_idft +521 ps with 338,065 cells, 40,501 flip-flops and 40 macros, mh_crc +607 ps with 20,227 cells; table in `syn/README.rst` | `make synth UNIT=<module>` |
 | Whole design, unit netlists linked, ASAP7 slow corner, before placement | 2.504 ns | met: worst slack +456 ps (inside mh_rrec), worst path into mh_ctl +565 ps, into mh_idft +1,249 ps, no failing endpoint; 1,338,014 cells, 154,245 flip-flops, 479 macros, 623,622 µm²; 16 minutes and 4.5 GB in OpenSTA; unbuffered reset path +189 ps into mh_ctl; linked with the mh_crc netlist from before the C27 change of mh_crc | `make synth-whole` |
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met, every net routed and no DRC violation: mh_bus (setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells), mh_crc (+199.6 and +15.5 ps, 23,049 cells, 7 macros, on the RTL before output write errors became kills), mh_harq (+309.5 and +9.8 ps, 42,872 cells, 13 macros), mh_eq (+629.5 and +1.6 ps, 43,636 cells), and the decoder's sub-modules mh_tdec_input (+273.8 and +20.9 ps, 5,970 cells, 12 macros, on the RTL before its `PARITY_INJECT` withdrawal input) mh_tdec_setup (+1,002.9 and +12.7 ps, 3,561 cells) mh_tdec_seq (+363.7 and +12.1 ps, 26,676 cells, four lanes) mh_tdec_hard (+448.9 and +27.9 ps, 22,682 cells, one lane) and mh_tdec_core (+174.9 and +25.3 ps, 48,691 cells, 15 macros, two lanes); the mh_chest part mh_chest_stream (+653.5 and +22.2 ps, 17,383 cells); the reduced mh_fft (+360.8 and +16.0 ps, 33,552 cells, 17 macros, two of five stage pairs); and the reduced mh_idft (+194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB, second run, after a 9.2 ps hold miss in the first); the other units and sub-modules not finished (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on eleven netlists, with the reads inside the unit that a netlist lacks left out (`MH_TB_INTERNAL`); those of mh_chest and mh_rrec print the same lines as the RTL run, every cycle number included, and that of mh_harq the same lines up to a read stall that ends 3 cycles earlier; a top-level test equal to the RTL run on the netlists of ten units, `output_error` on those of mh_crc and mh_ctl after output write errors became kills (mh_crc before its C27 change); the unit tests of mh_crc and mh_ctl on their netlists differ from the RTL run in cycle numbers only, because their testbenches share the simulator's random generator; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
