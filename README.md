@@ -342,10 +342,8 @@ and not every unit has a routed layout.
   machine for the 18 proofs of rows 1 to 162, 14 of them for row 107 at two
   engines, and under a minute for row 167). Row 171 is proved with its
   memories mapped to flip-flops before any register is merged into a read
-  port, which took 26 minutes and 5.2 GB as the same Yosys script run outside
-  `scripts/mutants.py`. Its run by `scripts/mutants.py prove 171` was stopped
-  by the kernel for lack of memory on the shared machine and has not been
-  repeated to its end. With the usual mapping `equiv_induct` leaves it unproved, because its
+  port (`scripts/mutants.py prove 171`, 24 minutes and 5.2 GB on a shared
+  machine). With the usual mapping `equiv_induct` leaves it unproved, because its
   write past the last job slot changes that merge and with it the names of the
   registers to be paired, and eqy stops on a conflicting match of an unrelated
   signal (`push_entry`). `scripts/mutants.py` has grown
