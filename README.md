@@ -261,8 +261,8 @@ and not every unit has a routed layout.
   and mh_chest_stream. mh_crc met on the RTL before output write errors
   became kills, mh_harq on the RTL before its held read request, and
   mh_tdec_input on the RTL before its `PARITY_INJECT` withdrawal input; none
-  has been laid out again since. mh_ctl (reduced) was in detailed routing
-  when this revision was made. mh_enc, mh_regs, mh_ingress, mh_rrec,
+  has been laid out again since. mh_ctl (reduced) and mh_crc were stopped
+  unfinished, to leave the machine to the gate-level runs. mh_enc, mh_regs, mh_ingress, mh_rrec,
   mh_demap, mh_chest_est, mh_chest_store and the mh_idft stages have no
   finished layout. Detailed routing holds memory in proportion to the die
   area, up to about 19 GB for the 57,000 µm² core of the reduced mh_idft,
