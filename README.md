@@ -238,7 +238,7 @@ taken while other builds shared the cores, so their run times say little.
 | Layout, ASAP7 | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | met, every net routed and no DRC violation: mh_bus (setup +718.5 ps at WC, hold +7.9 ps at BC, 7,526 cells), mh_crc (+199.6 and +15.5 ps, 23,049 cells, 7 macros, on the RTL before output write errors became kills), mh_harq (+309.5 and +9.8 ps, 42,872 cells, 13 macros), mh_eq (+629.5 and +1.6 ps, 43,636 cells), and the decoder's sub-modules mh_tdec_input (+273.8 and +20.9 ps, 5,970 cells, 12 macros, on the RTL before its `PARITY_INJECT` withdrawal input) mh_tdec_setup (+1,002.9 and +12.7 ps, 3,561 cells) mh_tdec_seq (+363.7 and +12.1 ps, 26,676 cells, four lanes) mh_tdec_hard (+448.9 and +27.9 ps, 22,682 cells, one lane) and mh_tdec_core (+174.9 and +25.3 ps, 48,691 cells, 15 macros, two lanes); the mh_chest part mh_chest_stream (+653.5 and +22.2 ps, 17,383 cells); the reduced mh_fft (+360.8 and +16.0 ps, 33,552 cells, 17 macros, two of five stage pairs); and the reduced mh_idft (+194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB, second run, after a 9.2 ps hold miss in the first); the other units and sub-modules not finished (known issues) | `make pnr UNIT=<module>` |
 | Gate-level runs | the unit test passes on the netlist, every control output known after reset from X | unit tests pass on twelve netlists, mh_enc's among them, with the reads inside the unit that a netlist lacks left out (`MH_TB_INTERNAL`); those of mh_chest and mh_rrec print the same lines as the RTL run, every cycle number included, and that of mh_harq the same lines up to a read stall that ends 3 cycles earlier; a top-level test equal to the RTL run on the netlists of all fourteen units (`qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, `encode_roundtrip` on mh_enc), `output_error` on those of mh_crc and mh_ctl after output write errors became kills (mh_crc before its C27 change); the unit tests of mh_crc and mh_ctl on their netlists differ from the RTL run in cycle numbers only, because their testbenches share the simulator's random generator; reset from X passes on all 14 netlists, mh_idft watched for 1,300 cycles | `make gls UNIT=<module>`, `make gls-reset UNIT=<module>`, `make gls-top UNIT=<module> T=<test>` |
 | `.ci/run` on two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes (within the 120 minutes of a CI run), half an hour aimed at | 61 minutes (3,642 s, 140 processor minutes): lint, elaboration, protocol models and RAM check 2.7 minutes, formal 14.6 beside them, `make coverage` 60.7 (87 passed, 0 failed, every coverage target met), `make mutants` 16.4 beside it (139 caught, 20 proved, none surviving); other work (gate-level builds, a mutant proof and, for its first nine minutes, a layout) ran on the other six cores of the machine and was kept off cores 0 and 1 | `.ci/run` |
-| `.ci/run` on eight cores (`JOBS=8`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | EIGHT_CORE_FIGURE | `.ci/run` |
+| `.ci/run` on eight cores (`JOBS=8`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 42 minutes (2,500 s, 155 processor minutes) beside gate-level builds of mh_enc and mh_regs for its first half: formal 10.2 beside the static checks, `make coverage` 41.6 (87 passed, 0 failed, every coverage target met), `make mutants` 11.6 beside it (139 caught, 20 proved, none surviving) | `.ci/run` |
 | `make bler-rtl` and `make fullload` run times | | 14 and 61 minutes on a loaded machine, so both stay outside CI | |
 
 ## Known issues
