@@ -429,7 +429,8 @@ and not every unit has a routed layout.
   write and neither those writes nor the drain show at the ports. Only the
   decoder unit test runs with `+ram_check_init`.
 - `.ci/run` takes 61 minutes on two cores, within the 75 minutes set for a
-  two-core machine but twice the half hour aimed at. The test step runs three
+  two-core machine but twice the half hour aimed at, and 42 minutes on eight
+  cores shared with gate-level builds. The test step runs three
   random-traffic seeds (`random_6`, `random_enc_1`, `random_wide_5`); the nine
   others of the former list (`random_1` to `random_5`, `random_48`,
   `random_50`, `random_enc_2`, `random_wide_16`) run in `make seeds`. Their
