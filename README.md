@@ -284,7 +284,8 @@ and not every unit has a routed layout.
   points of mh_enc, the write queue check of mh_idft and the systematic-copy
   fault of mh_tdec (`syn/README.rst`, Gate-level runs). The layout and
   `make gls-top` rows of mh_harq are from the RTL before the read-request
-  change (one flip-flop and one OR term on `o_ar_valid`). Netlist builds use `-O0` to stay within
+  change (one flip-flop and one OR term on `o_ar_valid`), and the netlist rows
+  of mh_regs from the RTL before the `PARITY_INJECT` withdrawal. Netlist builds use `-O0` to stay within
   memory, so netlist runs are slow. The unit testbenches use constructs that
   Icarus Verilog 13 rejects, so the unit test runs on the netlist in
   Verilator, and only the reset check from unknown state runs in Icarus. The
