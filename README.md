@@ -388,6 +388,10 @@ and not every unit has a routed layout.
   mh_crc and mh_tdec_input are from RTL before those changes. The unit
   synthesis of every changed unit has run on the current RTL
   (`syn/README.rst`).
+- A waiting job whose subframe has been overwritten is killed by the
+  deadline sweep, so its kill request can take up to N + 1 cycles. The
+  sweep's proof and `a_sweep_bound` cover deadlines only, so this path is
+  neither proved nor asserted (`doc/interface.rst`, Completion bound).
 - The concurrent forms of the formal wrappers (`make -C dv/formal sim lint`)
   are not part of CI, and the kill rule's concurrent form is not built by
   them.
