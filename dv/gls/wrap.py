@@ -69,13 +69,18 @@ def strip_comments(text):
     return re.sub(r"//[^\n]*", "", re.sub(r"/\*.*?\*/", "", text, flags=re.S))
 
 
-def rtl_header(path, unit):
-    """Package imports and parameter declarations (type, name, default) of the unit's RTL."""
+def after_module(path, unit):
+    """The unit's RTL from its module name on, without comments."""
     text = strip_comments(open(path).read())
     head = re.search(rf"^module {re.escape(unit)}\b", text, re.M)
     if not head:
         sys.exit(f"wrap: module {unit} not found in {path}")
-    rest = text[head.end():]
+    return text[head.end():]
+
+
+def rtl_header(path, unit):
+    """Package imports and parameter declarations (type, name, default) of the unit's RTL."""
+    rest = after_module(path, unit)
     imports = re.findall(r"^\s*(import\s+\w+::\*;)", rest[:rest.index("(")], re.M)
     params = []
     block = re.match(r"(?:\s*import\s+\w+::\*;)*\s*#\((.*?)\)\s*\(", rest, re.S)
@@ -90,11 +95,7 @@ def rtl_header(path, unit):
 
 def rtl_port_types(path, unit):
     """Named type of each port of the unit's RTL that is not declared as logic."""
-    text = strip_comments(open(path).read())
-    head = re.search(rf"^module {re.escape(unit)}\b", text, re.M)
-    if not head:
-        sys.exit(f"wrap: module {unit} not found in {path}")
-    rest = text[head.end():]
+    rest = after_module(path, unit)
     block = re.match(r"(?:\s*import\s+\w+::\*;)*\s*(?:#\(.*?\)\s*)?\((.*?)\);", rest, re.S)
     if not block:
         sys.exit(f"wrap: port list of {unit} not found in {path}")
