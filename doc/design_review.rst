@@ -1,23 +1,30 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each finding below was worked through as a concrete
-case, and the plan was fixed before the RTL was written. A second review of
-the plan added the cases numbered S1 to S6, and a review of the sixteen-engine
-decoder and of the memory rule added D1 to D5. The cases C1 to C27 come from a
-review of the later changes (the inverse DFT hand-off, the CRC start values,
-the decoder input memory on one-port macros, the hold rule of the internal
-handshakes and the decoder below 16 engines) and from the closure of the
-functional findings. C18 to C20 come from a check of the RTL against the
-specification's register, concurrency and completion-bound sections, C22 to
-C24 from a check of every register, descriptor and completion field of the
-specification against the RTL and the register header, C25 from a monitor of
-the kill cases, C26 from a second such check before the release, and C27 from
-the top-level cases written for C26, C28 from random traffic with every
-setting drawn from its register range, and C29 from the port-timed kills of
-the mh_enc unit test that its netlist build uses. The last column names the test or run
-that covers each case, or says that none does yet.
+Each row of the table is a failing case found by a review of the design or
+its plan, the fix or the reason for none, and the test, proof or run that
+covers the case on the current RTL, or a plain statement that none does.
+
+The rows come from these reviews:
+
+* R1 to R16: the plan, read by reviewers who had only the requirements and
+  the plan, with each finding worked through as a concrete case;
+* S1 to S6: a second review of the plan;
+* D1 to D5: the sixteen-engine decoder and the memory rule;
+* C1 to C17 and C21: the inverse DFT hand-off, the CRC start values, the
+  decoder input memory on one-port macros, the hold rule of the internal
+  handshakes, the decoder below 16 engines, whole-design timing and the
+  functional findings;
+* C18 to C20: the RTL against the register, concurrency and completion-bound
+  sections of the specification;
+* C22 to C24: every register, descriptor and completion field of the
+  specification against the RTL and the register header;
+* C25: a monitor of the kill cases;
+* C26: a second field-by-field check;
+* C27: the top-level cases written for C26;
+* C28: random traffic with every setting drawn from its register range;
+* C29: the port-timed kills of the mh_enc unit test that its netlist build
+  uses.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +53,7 @@ that covers each case, or says that none does yet.
    * - R4
      - K = 40 at rv 0 pairs column 2 row 1 with column 3 row 0 across a skipped null, both in bank 3.
      - serious
-     - A pair in one bank takes two cycles. The staging buffer was later rebuilt on one-port macros with each bank split by row parity, so positions one or two apart never share a macro and only the second lane at ``R = 3`` (K = 64 to 88) still waits.
+     - A pair in one bank takes two cycles. Each bank of the staging buffer is split by row parity into two one-port macros, so positions one or two apart never share a macro, and only the second lane at ``R = 3`` (K = 64 to 88) waits.
      - ``make unit T=rrec`` (K = 40, 88, 1,056 and 6,080 at every rv, stalls counted per job)
    * - R5
      - A 16-bit TB on M = 100 at 64QAM is admitted and takes its process before rate recovery finds E above 32 times the buffer.
@@ -72,7 +79,7 @@ that covers each case, or says that none does yet.
      - With a cap of 8 and no early stop the decoder needs about 102 % at full load, and small blocks cost twice their steps.
      - serious
      - Default cap 6, the next half-iteration starts as the current one ends with per-offset written flags, at most M + 64 cycles per half-iteration.
-     - ``make unit T=tdec`` checks the cycles per block at sixteen engines against 6,134 at K = 6,144 and prints them against K; ``make top T=iter_cap`` checks that ``MAX_ITER`` equals the cap at 1 and at 8 without early stop; ``make fullload`` runs four carriers at 64QAM, full band, for eight subframes with early stop on and off (worst completion 0.833 ms after the subframe end without early stop, no queue growth)
+     - ``make unit T=tdec`` checks the cycles per block at sixteen engines against 6,134 at K = 6,144 and prints them against K; ``make top T=iter_cap`` checks that ``MAX_ITER`` equals the cap at 1 and at 8 without early stop; ``make fullload`` runs four carriers at 64QAM, full band, for eight subframes with early stop on and off (worst completion 0.833 ms after the subframe end without early stop, no queue growth, measured on RTL that has since changed in its kill, parity and output-error paths)
    * - R10
      - After a HARQ fetch error the job must still be decoded, which takes longer than 4,000 cycles at K = 6,144.
      - serious
@@ -97,7 +104,7 @@ that covers each case, or says that none does yet.
      - The front-end data pass takes ``72*M*Qm`` cycles, not ``72*M*2``, above QPSK.
      - minor
      - Budget corrected; it still fits.
-     - budget only, no run
+     - none: a budget figure that no run checks
    * - R15
      - Sixteen unrolled CRC steps with a host polynomial give about 32 gate levels.
      - minor
@@ -212,8 +219,8 @@ that covers each case, or says that none does yet.
    * - C10
      - The decoder input memory holds 16 x 96 words of four steps, 6,144 steps, so the four tail steps of K = 6,144 (twelve soft values that drive the last engine's segment end) have no stated place or parity.
      - minor
-     - The architecture's decoder section now states it. The last beat of a block carries the four tail steps, which are kept per input buffer in a flip-flop register read by the block's setup, not in the memory, and have no parity, so no parity injection reaches them.
-     - none needed for the statement; the tail register serves every block of ``make unit T=tdec``, whose decisions are compared with the fixed-point model
+     - The architecture (Turbo decoder) states it. The last beat of a block carries the four tail steps, which are kept per input buffer in a flip-flop register read by the block's setup, not in the memory, and have no parity, so no parity injection reaches them.
+     - none for the statement itself; the tail register serves every block of ``make unit T=tdec``, whose decisions are compared with the fixed-point model
    * - C11
      - With the legal table ``f1 = 385``, ``f2 = 384`` the bound ``M + 2W + 32`` per half-iteration holds only if the forward prologue window is read top-down, chasing the backward writes; ascending reads cost ``M + 3W + p``, 6,144 cycles per block.
      - minor
@@ -223,21 +230,21 @@ that covers each case, or says that none does yet.
      - Random traffic, seed 14: a job of 1,665 bytes in three code blocks completes OK with every CRC passing, but its last two output beats differ from the model. mh_crc packs two TB bytes a cycle and writes one beat a cycle; when the first byte fills a beat and the second is the last TB byte, two beats complete together and the first is lost.
      - serious
      - The second beat completed in the same cycle waits in a one-beat tail register and is written in the next cycle; assertions check that the tail never meets another write.
-     - ``make unit T=crc`` (two jobs of that geometry, one with its last burst split at a page end), ``make top T=random_14 NAME=random_14`` (a named random case, run by hand, not in the CI test list)
+     - ``make unit T=crc`` (two jobs of that geometry, one with its last burst split at a page end); ``make top T=random_14`` runs the seed by hand, outside ``make test`` and ``make seeds``
    * - C13
      - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
      - serious
-     - mh_ctl did not kill a job while it was offered to mh_chest and mh_rrec, and mh_rrec takes a job only after it has accumulated its current one, so the kill of the offered job waited 5,436 cycles for the hand-over. The ring halt came about 309,000 cycles before the abort and played no part. A job killed while it is offered is now withdrawn from the offer in the cycle its kill goes out, as an encode offer already was. The slot is locked only while its record is read and in a cycle in which a unit takes it, so a unit still sees a kill at least two cycles after taking the job.
-     - ``make top T=random_48`` (recovery 16 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make formal`` (kill stage bound proved with the withdrawal), ``make unit T=ctl`` (an offer withdrawn on either side, and a kill swept across the cycle in which a held offer is taken)
+     - A job killed while it is offered to mh_chest and mh_rrec is withdrawn from the offer in the cycle its kill goes out, as an encode offer is. The slot is locked only while its record is read and in a cycle in which a unit takes it, so a unit still sees a kill at least two cycles after taking the job. The ring halt came about 309,000 cycles before the abort and played no part: mh_rrec takes a job only after it has accumulated its current one, and the kill of the offered job waited 5,436 cycles for that hand-over.
+     - ``make top T=random_48`` (in ``make seeds``, outside ``make test``; recovery 16 cycles), assertion ``a_withdraw_with_kill`` in every test, ``make -C dv/formal ctl_bound`` (kill stage bound proved with the withdrawal), ``make unit T=ctl`` (an offer withdrawn on either side, and a kill swept across the cycle in which a held offer is taken)
    * - C14
      - Random traffic, seed 50: a job expected to end LATE by its deadline completes ABORTED by a carrier abort, 6,464 cycles after its post.
      - minor
-     - Not a design fault. The job's deadline lay 20,000 cycles after its post, and the abort of its carrier came about 6,100 cycles after the post, so the job was in its slot with its deadline not yet passed and the abort ended it as ABORTED. The 6,464 cycles were counted from the post. The generator kept the LATE expectation of a job that waits for its deadline on the aborted carrier, because the post of a descriptor can wait behind earlier ones. It now plans no such job posted in the two subframes up to the abort, as for encode and busy jobs.
-     - ``make top T=random_50``
+     - Not a design fault. The job's deadline lay 20,000 cycles after its post, and the abort of its carrier came about 6,100 cycles after the post, so the job was in its slot with its deadline not yet passed and the abort ended it as ABORTED. The 6,464 cycles were counted from the post. The generator plans no job that waits for its deadline on the aborted carrier when it is posted in the two subframes up to the abort, because the post of a descriptor can wait behind earlier ones, as for encode and busy jobs.
+     - ``make top T=random_50`` (in ``make seeds``, outside ``make test``)
    * - C15
      - A RETX job aborted just after its first code block had been combined and written back completes ABORTED with RETX set, but 11,392 cycles after the abort, above the 4,000-cycle bound and about as late as without the abort.
      - serious
-     - The kill reached mh_tdec in the cycle in which it started the killed job's next block. The input buffer marks a block killed one cycle after the kill, and the decoder compared the kill only with the header of a running block, so the block was started and decoded to the end. mh_crc then took its beats as the start of a new job and held the slot busy until the next job's beats reached it. A kill in the start cycle now releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. Before the fix, a kill there was compared with the previous block's header. mh_crc's own part is row C17.
+     - The kill reached mh_tdec in the cycle in which it started the killed job's next block, and the block was started and decoded to the end. A kill in the start cycle releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. mh_crc's own part is row C17.
      - ``make top T=abort_retx_combined`` (recovery 698 cycles), assertion ``a_kill_stops_block`` in ``mh_tdec``, ``make unit T=tdec``
    * - C16
      - A build of four engines decoding K = 6,144 has 48 windows per segment, but the window index of the sequencer, the QPP seed store and the boundary memory was five bits wide, so window 32 aliased window 0 in those stores and the offset flags of the half-iteration never completed (assertion ``a_all_offsets_written`` at cycle 19,433). Below 16 engines the one-read-one-write view also refused the systematic copy and the extrinsic memory (768 to 3,072 words).
@@ -247,7 +254,7 @@ that covers each case, or says that none does yet.
    * - C17
      - A job is killed before its decoded beats reach mh_crc, and its block arrives after the kill with no other job behind it. mh_crc compared the kill only with what it held in the kill cycle, so it took the late block as the start of a new job. A whole job that arrived after its kill was written out and reported, and a later block of a killed job held the slot busy until the next job's beats arrived, so on an idle block the killed job never completed. In a second case a kill in the middle of a job's input, whose remaining beats never came, left a drop mark on the slot, and the next job admitted into that slot was dropped whole when no beat of another slot reached mh_crc first.
      - serious
-     - mh_ctl exports its killed state per slot (``o_killed``), set in the cycle of the kill and cleared when a new job is admitted into the slot. mh_crc drops every input beat, staged beat, queued burst and result of a slot whose bit is set, as well as of the slot that the kill names in that cycle, and the drop mark is gone. A kill that meets the next job's first beat in the last cycle of a job now clears only the killed job's state.
+     - mh_ctl exports its killed state per slot (``o_killed``), set in the cycle of the kill and cleared when a new job is admitted into the slot. mh_crc drops every input beat, staged beat, queued burst and result of a slot whose bit is set, as well as of the slot that the kill names in that cycle, and keeps no drop mark. A kill that meets the next job's first beat in the last cycle of a job clears only the killed job's state.
      - assertions ``a_killed_beat_dropped``, ``a_killed_not_staged``, ``a_killed_job_closed``, ``a_killed_no_burst``, ``a_killed_no_result`` and ``a_killed_stays_free`` in ``mh_crc`` in every test that contains it, ``make top T=abort_retx_combined``, ``make unit T=crc`` (kills before the first beat, in the middle of a block, with the last beat and after it, with every beat of the killed job still sent and then idle input or the next job)
    * - C18
      - ``PARITY_INJECT`` armed for the staging memory while it is idle shows bit 8 set for one cycle only, although no staging write has taken the flipped parity yet. The done signal of memory 0 was the arm pulse to mh_rrec, which still held the injection until its next staging write. Memories 1 and 2 already cleared on the injected write.
@@ -257,22 +264,22 @@ that covers each case, or says that none does yet.
    * - C19
      - Two writes to the CRC polynomial or start value registers whose register updates are 2 or 3 cycles apart: the second value reaches the CRC engines 34 or 33 cycles after its register update, above the 32 cycles of the specification. ``mh_crc_matrix`` finished its 16-step pass on the first value before it started the pass for the second.
      - serious
-     - A change during the pass starts it again, so every value is in use 18 cycles after the last register update. The specification now counts the 32 cycles from the cycle in which the last write's ``BVALID`` is first asserted, which is the cycle of the register update. Assertion ``a_settle_bound`` checks the 18 cycles.
-     - ``make unit T=crc_engine`` (53 write bursts with gaps of 1 to 24 cycles, a CRC started 32 cycles after the last write without a wait on the valid flag, against a serial CRC; 6 of them failed before the fix)
+     - A change during the pass starts it again, so every value is in use 18 cycles after the last register update. The specification counts the 32 cycles from the cycle in which the last write's ``BVALID`` is first asserted, which is the cycle of the register update. Assertion ``a_settle_bound`` checks the 18 cycles.
+     - ``make unit T=crc_engine`` (53 write bursts with gaps of 1 to 24 cycles, a CRC started 32 cycles after the last write without a wait on the valid flag, against a serial CRC)
    * - C20
      - Assertion ``a_kill_bound`` in ``mh_ctl`` held a kill request to N + 4 own cycles at every size, while the specification allows up to 80 at 64 slots (Completion bound, Order of service at 64 slots), so legal traffic in which later jobs are admitted into lower slots would fire it.
      - minor
      - Above two slots the assertion checks the specification's bound, with the hold-off cycles of the job's own hand-over counted as H. At two slots it keeps N + 4, which the kill-stage proof uses unchanged.
-     - ``make formal`` (kill stage, two slots), ``make unit T=ctl`` (64 waiting jobs aborted at once while jobs with a stale subframe refill the freed low slots: slot 63 waits 70 cycles with six refill kills ahead). Waits of 71 to 80 cycles are argued, not exercised, because the first refill is admitted 16 cycles after the request and admissions came 9 cycles apart.
+     - ``make -C dv/formal ctl_bound`` (kill stage, two slots), ``make unit T=ctl`` (64 waiting jobs aborted at once while jobs with a stale subframe refill the freed low slots: slot 63 waits 70 cycles with six refill kills ahead). Waits of 71 to 80 cycles are argued, not exercised, because the first refill is admitted 16 cycles after the request and admissions come 9 cycles apart.
    * - C21
      - Whole-design timing before placement: the worst path of the design (+131 ps) and of mh_idft (+83 ps) ran from the ``i_eq`` input through the stage-0 room check into the slot epoch and live registers, 37 cells deep, with no margin left for wire delay.
      - serious
      - mh_idft takes its input into a two-entry register with a registered ready, so the room check starts from flip-flops. A kill drops the held elements of its slot, held elements count as busy, and the input latency grows by one cycle. The area was cut at the same time (per-group stage state, butterfly products by shifts where a stage's coefficients allow, no twiddle unit in the last stage, octant sine tables, arrival times as a one-bit delay line).
-     - ``make synth UNIT=mh_idft`` (+521 ps, 338,065 cells), ``make synth-whole`` (+1,249 ps into mh_idft), ``make unit T=idft`` (including symbols cut short by kills), ``make top T=qpsk_small``, ``make top T=qam256_m75``, ``make top T=qpsk_full_band``
+     - ``make synth UNIT=mh_idft`` (+521 ps, 338,065 cells), ``make synth-whole`` (+1,249 ps into mh_idft, on RTL whose other units have since changed), ``make unit T=idft`` (including symbols cut short by kills), ``make top T=qpsk_small``, ``make top T=qam256_m75``, ``make top T=qpsk_full_band``
    * - C22
      - An encode job whose completion write is answered with an error and repeated is written with RETRIED set, while the specification gave every ``FLAGS`` bit of an encode completion as 0, so a host that checks the field against the specification sees a fault.
      - minor
-     - The specification now gives RETRIED only for an encode completion. The completion writer sets RETRIED for every kind of completion, which the decode rows of the table already stated.
+     - The specification gives RETRIED as the only flag of an encode completion, as of a rejected descriptor. The completion writer sets RETRIED for every kind of completion.
      - ``make top T=random_enc_1`` (descriptor 14, an encode job, completes OK with RETRIED after an error response to its completion write); the testbench compares RETRIED with the error responses to the completion's own ring entry for every completion in every ``make top`` case
    * - C23
      - ``PARITY_INJECT`` written with bit 8 in the cycle in which an injected write clears it: the write wins, bit 8 reads 1, but no injection is handed over, because a new one starts only when bit 8 rises. A test that waits for bit 8 to clear then waits for ever. A write of bit 8 to 0, or of another memory, after arming neither cancels nor moves the injection that the memory already holds.
@@ -282,30 +289,30 @@ that covers each case, or says that none does yet.
    * - C24
      - A descriptor that breaks an ILLEGAL rule on a process owned by another job, a carrier abort written while a descriptor of that carrier is being admitted, and a register read taken in the same cycle as a write of that register had no stated outcome. The RTL checks every rule but the stored ``TB_SIZE`` before the process is looked up, and the abort kills only the jobs that hold a slot in the cycle after the write's ``BVALID`` is first asserted.
      - minor
-     - The specification (Descriptor, Concurrent requests) now states the outcomes: ILLEGAL before PROCESS_BUSY, PROCESS_BUSY before the stored ``TB_SIZE`` rule, a descriptor admitted in that cycle or later is not aborted, and a read taken with or before a write returns the old value.
+     - The specification (Descriptor, Concurrent requests) states the outcomes: ILLEGAL before PROCESS_BUSY, PROCESS_BUSY before the stored ``TB_SIZE`` rule, a descriptor admitted in that cycle or later is not aborted, and a read taken with or before a write returns the old value.
      - ``make top T=illegal_owned`` (each rule checked before the lookup broken on an owned process, and a legal descriptor with another ``TB_SIZE`` on a VALID owned process), ``make top T=abort_admission`` (a descriptor read before the abort write and returned after the cycle after its ``BVALID`` runs OK, a job in its slot before the write ends ABORTED) and ``make top T=reg_same_cycle`` (ten registers, reads taken before, with and after a write); the cycle of the abort is seen at the ports only from the descriptor read, so the case shows its two sides and not the cycle itself
    * - C25
      - While the decoder loads a block's setup (one cycle), its busy output showed the slot of the previous block instead of the new one, so a slot that had been killed and freed could read busy for one more cycle. Only the finish of a killed job is delayed, and the new block's slot is shown busy by the input buffer that holds it.
      - minor
      - The busy bit is taken from the block's slot that the kill check also uses.
-     - no test observes the cycle; found by a monitor of the kill cases of the top level (``make top T=abort_writeback`` and six others); ``make unit T=tdec``, ``T=tdec_seq`` and the kill cases ran after the fix
+     - none: no test observes the cycle of the setup load. ``make unit T=tdec``, ``make unit T=tdec_seq`` and ``make top T=abort_writeback`` exercise kills around it without checking the busy output in that cycle
    * - C26
      - A decode job of two or more code blocks of K = 6,144 whose first output write of code block 0 is answered with an error. mh_crc holds the error until the write response of the job's last burst and reports the result only then, so the later code blocks are still decoded and written, and the completion comes roughly one block decode (5,703 cycles at six iterations) after the error. The requirements allow 4,000 cycles after an injected bus error, and the specification (Decoded output) ends the job once every write it has already issued has been answered.
      - serious
-     - At the first error response of a decode job, ``mh_crc`` raises a kill request with reason OUTPUT_ERROR, a new registered kill source of ``mh_ctl`` that ranks after the decoder's report and before LATE. From the cycle of the response it issues no burst of the slot, discards the job's later beats, holds the slot busy until the kill and reports no result, so every decode OUTPUT_ERROR ends as a kill once the writes issued before the error are answered. The result no longer carries an output error field. The specification (Kill path, Decoded output) and the architecture (Control) state this.
+     - At the first error response of a decode job, ``mh_crc`` raises a kill request with reason OUTPUT_ERROR, a registered kill source of ``mh_ctl`` that ranks after the decoder's report and before LATE. From the cycle of the response it issues no burst of the slot, discards the job's later beats, holds the slot busy until the kill and reports no result, so every decode OUTPUT_ERROR ends as a kill once the writes issued before the error are answered. The result carries no output error field. The specification (Kill path, Decoded output) and the architecture (Control) state this.
      - ``make unit T=crc`` (two code blocks of K = 6,144 with an error on the first burst: one of three bursts written, no burst offered after the response, one request in the next cycle, no result; also C = 3 with an error on the third burst, a one-burst job, and an error response in the cycle in which the job's last burst could be issued); ``make unit T=ctl`` (output error kills, alone, with other sources in one cycle and around a result); ``make top T=output_error`` has one code block
    * - C27
      - A 16QAM decode job of two code blocks of K = 6,144 (TB 12,216 bits, M = 45, early stop off), alone in the block, whose first output burst is answered with SLVERR, then a retransmission to its process posted after its completion, which is admitted into the same slot. The OUTPUT_ERROR completion is written 792 cycles after the error, but the retransmission writes only its last 25 beats, as two bursts at the killed job's ``OUT_ADDR`` + 0x2E0 and + 0x4E0, never writes its own output buffer and completes OK. The same happens with 300 cycles of memory latency and with 30 % backpressure on the memory (run by hand with ``PLUSARGS``), and with a new job on another process in place of the retransmission (a copy of the case with its descriptor changed, run by hand), so the slot carries the fault, not the process.
      - serious
-     - Fixed. The kill reaches the decoder while ``mh_harq`` is loading code block 1 of the failed job into ``mh_tdec_input``. ``mh_harq`` withdraws the block at the kill, but the decoder input kept a drop mark for the slot until a last beat of that slot or a beat of another slot arrived, so it discarded the whole of code block 0 of the next job in the slot. ``mh_crc`` then took that job's code block 1 as a continuation of the killed job and packed it with the killed job's address, beat count and TB CRC, and the TB CRC passed because the retransmission carries the same transport block. ``mh_crc`` now continues a job only with beats of the job open in the same slot and drops a beat that opens no job, and assertions at the end of ``mh_crc`` check that every packed beat and every issued burst lies inside the output of its own job. The decoder input no longer keeps a drop mark. It discards the beats of a slot while ``mh_ctl`` shows the slot killed (``o_killed``), a state that lasts from the kill until a new job is admitted into the slot, so neither a late beat of the killed block is stored nor a beat of the next job dropped, whenever ``mh_harq`` withdraws its block. Assertions at the end of ``mh_tdec_input`` check that the killed state rises only with a kill of the slot and holds while the decoder shows the slot busy.
-     - ``make unit T=tdec`` and ``T=tdec4``, blocks ``kill_load_slot`` and ``new_job_slot`` (a block cut short by its kill with no later beat of any slot, then the first block of a new job in the same slot: on the RTL before the change the new block is discarded and the test ends on its cycle watchdog) and ``kill_tail`` and ``after_kill_tail`` (the rest of a killed block offered after the kill, then a new job in that slot). ``make top T=output_error_first`` passes, as do ``T=output_error_carriers``, ``T=late_decoding``, ``T=abort_retx_combined``, ``T=abort_retx_partial``, ``T=abort_after_block``, ``T=parity_decoder_input``, ``T=dec_watchdog``, ``T=abort_writeback``, ``T=random_1`` and ``T=random_2``. ``make unit T=crc`` (a job whose code block 0 never arrives, in the slot of a job of two code blocks of K = 6,144 failed on its first burst, killed after its last beat, then a whole job in that slot: 1,193 errors and bursts into the failed job's output on the RTL before the ``mh_crc`` change, none after).
+     - The kill reached the decoder while ``mh_harq`` was loading code block 1 of the failed job into ``mh_tdec_input``, and a drop mark of the decoder input then discarded code block 0 of the next job in the slot. ``mh_crc`` took that job's code block 1 as a continuation of the killed job and packed it with the killed job's address, beat count and TB CRC, which passed because the retransmission carries the same transport block. ``mh_crc`` continues a job only with beats of the job open in the same slot and drops a beat that opens no job, and assertions at the end of ``mh_crc`` check that every packed beat and every issued burst lies inside the output of its own job. The decoder input keeps no drop mark. It discards the beats of a slot while ``mh_ctl`` shows the slot killed (``o_killed``), a state that lasts from the kill until a new job is admitted into the slot, so neither a late beat of the killed block is stored nor a beat of the next job dropped, whenever ``mh_harq`` withdraws its block. Assertions at the end of ``mh_tdec_input`` check that the killed state rises only with a kill of the slot and holds while the decoder shows the slot busy.
+     - ``make unit T=tdec`` and ``T=tdec4``, blocks ``kill_load_slot`` and ``new_job_slot`` (a block cut short by its kill with no later beat of any slot, then the first block of a new job in the same slot, which the test requires against the model and ends on its cycle watchdog if the block is discarded) and ``kill_tail`` and ``after_kill_tail`` (the rest of a killed block offered after the kill, then a new job in that slot); ``make unit T=crc`` (a job whose code block 0 never arrives, in the slot of a job of two code blocks of K = 6,144 failed on its first burst, killed after its last beat, then a whole job in that slot, checked for bursts into the failed job's output); ``make top T=output_error_first``, ``T=output_error_carriers``, ``T=late_decoding``, ``T=abort_retx_combined``, ``T=abort_retx_partial``, ``T=abort_after_block``, ``T=parity_decoder_input``, ``T=dec_watchdog`` and ``T=abort_writeback``, and ``random_1`` and ``random_2`` of ``make seeds``
    * - C28
      - A retransmission whose HARQ read of the first burst of a code block is answered with SLVERR while later reads of that block still wait for AR ready, the memory holding ready low in 90 % of cycles: the HARQ read engine does not hold a read request that the interconnect has not yet taken, and the assertions ``a_ar_hold`` of ``mh_harq_fetch`` and of bus requester 1 in ``mh_bdm`` fire. Blocks of 15 or more bursts (``K`` 3,136 and 6,144, and code block 1 of a two-block job) were seen to fail. The proof of mh_bus assumes that every requester holds its request. No fault was seen at the master port, and with the run continued past the assertions the completions and output match the model.
      - serious
-     - Fixed. ``mh_harq_fetch`` keeps a read request that was offered and not taken in the previous cycle offered across an abort, with its address and length unchanged, until the interconnect takes it. Its beats are then discarded with the other reads of the abandoned pass, and the engine stays busy until they have returned, so ``mh_harq_comb`` starts no new fetch and the request address is not overwritten while it waits. ``a_ar_hold`` no longer exempts the cycle after an abort. A fetch that is not aborted issues its requests in the same cycles as before, because the added term only repeats a request that is already offered.
-     - ``make unit T=harq`` (SLVERR on the first burst of a K = 6,144 retransmission while AR ready is held low, then a retransmission of another process: on the RTL before the change the testbench finds the waiting request withdrawn and ``a_ar_hold`` fires, after it the request is taken when ready returns, its data is discarded and the next fetch waits for it). ``make top T=fetch_error_stalled``, ``T=random_wide_5`` and ``T=random_wide_16`` pass, as do ``T=fetch_error``, ``T=fetch_error_slow``, ``T=retx_after_fetch_flush``, ``T=harq_write_error``, ``T=abort_writeback``, ``T=abort_retx_combined``, ``T=qpsk_retx`` and ``T=random_1``
+     - ``mh_harq_fetch`` keeps a read request that was offered and not taken in the previous cycle offered across an abort, with its address and length unchanged, until the interconnect takes it. Its beats are then discarded with the other reads of the abandoned pass, and the engine stays busy until they have returned, so ``mh_harq_comb`` starts no new fetch and the request address is not overwritten while it waits. ``a_ar_hold`` has no exemption for the cycle after an abort. A fetch that is not aborted issues its requests in the same cycles as without the added term, which only repeats a request that is already offered.
+     - ``make unit T=harq`` (SLVERR on the first burst of a K = 6,144 retransmission while AR ready is held low, then a retransmission of another process: the testbench requires the waiting request to stay offered until ready returns, its data to be discarded and the next fetch to wait for it, and ``a_ar_hold`` runs throughout); ``make top T=fetch_error_stalled``, ``T=random_wide_5``, ``T=fetch_error``, ``T=fetch_error_slow``, ``T=retx_after_fetch_flush``, ``T=harq_write_error``, ``T=abort_writeback``, ``T=abort_retx_combined`` and ``T=qpsk_retx``, and ``random_wide_16`` and ``random_1`` of ``make seeds``
    * - C29
      - An encode job killed 100 or 200 cycles after it is taken, while the TB beats of the job taken before it (two code blocks of K = 6,144) wait in the reader's beat buffer for the fill stage. The killed job's read bursts are answered soon after the kill or were answered before it, but the reader shows its slot busy until its beats reach the head of the buffer and are discarded, which follows the encoding of the job ahead. The slot is released 2,509 to 6,890 cycles after the kill, while the specification (Kill path) lets a unit wait only for the bus requests that it has already issued and the completion of a killed job is due within 4,000 cycles.
      - serious
-     - Fixed. Each burst record of ``mh_enc_reader`` carries a drop mark, set while its slot is dropped and kept until the record is reused, and an arrival mark, set by its last beat. A record with both marks no longer holds its slot busy, and the drop mark discards its beats at the head of the buffer, also after the slot has been given to a new job. An assertion at the end of ``mh_enc_reader`` checks that no job is started in a slot that still has a record without a drop mark. An INPUT_ERROR or OUTPUT_ERROR completion likewise no longer waits for the job's beats to be discarded.
-     - ``make unit T=enc``, jobs killed 40, 100 and 200 cycles after they are taken behind a job of two code blocks of K = 6,144 (before the killed job's read is issued, while it is under way, and after it has been answered): on the RTL before the change the last two hold their slots 2,609 and 2,509 cycles against the 400 that the test allows, after it 18 and 1 cycles. The same testbench built by hand on the RTL without ``MH_TB_INTERNAL``, as the netlist build is, passes, with its queue cases killed 100 cycles after the take. No netlist of the changed RTL has been run. ``make top T=random_enc_1``, ``T=encode_errors`` and ``T=encode_roundtrip`` pass.
+     - Each burst record of ``mh_enc_reader`` carries a drop mark, set while its slot is dropped and kept until the record is reused, and an arrival mark, set by its last beat. A record with both marks does not hold its slot busy, and the drop mark discards its beats at the head of the buffer, also after the slot has been given to a new job. An assertion at the end of ``mh_enc_reader`` checks that no job is started in a slot that still has a record without a drop mark. An INPUT_ERROR or OUTPUT_ERROR completion likewise does not wait for the job's beats to be discarded.
+     - ``make unit T=enc``, jobs killed 40, 100 and 200 cycles after they are taken behind a job of two code blocks of K = 6,144 (before the killed job's read is issued, while it is under way, and after it has been answered), each required to free its slot within 400 cycles of the kill (18 and 1 cycles for the kills at 100 and 200 cycles). The netlist build of ``make gls`` leaves out ``MH_TB_INTERNAL``; the same testbench built that way on the RTL by hand passes, with its queue cases killed 100 cycles after the take. No netlist of the current ``mh_enc_reader`` has been run. ``make top T=random_enc_1``, ``T=encode_errors`` and ``T=encode_roundtrip``
