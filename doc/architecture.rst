@@ -535,15 +535,15 @@ one cycle later. A read therefore takes ``P * ceil(M / 16)`` cycles instead of
 ``ceil(K / 16)``. Both are 384 at K = 6,144, and the read stays shorter than the
 ``M + W`` read cycles of a half-iteration.
 
-Held in flip-flops, as sixteen lane arrays of 384 bits, the buffers with their
-read multiplexers and the CRC check took 106,327 cells, 18,770 flip-flops and
-about 15,000 square micrometres (``make synth UNIT=mh_tdec_hard`` on the
-earlier RTL). On the four fakeregfile_128x64 that the RAM view picks for the
-array, the whole decoder synthesized to 284,477 cells, 26,928 flip-flops and
-66,000 square micrometres, against 371,638 cells, 45,326 flip-flops and 77,600
-square micrometres with the buffers in flip-flops (``make synth UNIT=mh_tdec``),
-and still meets 2.504 ns at the slow corner before placement. The eight-bit
-window index of the current RTL adds 126 cells (Unit synthesis, Results).
+The RAM view places the array on four fakeregfile_128x64. With the array
+the decoder synthesized to 284,477 cells, 26,928 flip-flops and 66,000 square
+micrometres and met 2.504 ns at the slow corner before placement (``make
+synth UNIT=mh_tdec``). The same buffers held in flip-flops, as sixteen lane
+arrays of 384 bits, gave 371,638 cells, 45,326 flip-flops and 77,600 square
+micrometres, of which the buffers with their read multiplexers and the CRC
+check took 106,327 cells, 18,770 flip-flops and about 15,000 square
+micrometres. The synthesis notes (Unit synthesis, Results) give the figures of
+the current RTL.
 
 With early stop on, the first half-iteration ``h`` whose decisions pass ends
 the block. The half-iteration in flight is cancelled, the output is read from
@@ -561,16 +561,32 @@ and makes mh_ctl kill the job. A kill of the job in decode, or a HARQ rerun of t
 loaded, discards the block.
 
 The prologue, the trained segment-end metric, the rounding of the extrinsic
-scaling and the metric width were chosen with the fixed-point model at P = 16
-on the 300 blocks of the BLER measurement (K = 6,144, 0.43 dB, cap 8, scale
-6/8, early stop on), where the floating-point decoder loses 35 blocks. The
-model loses 49 blocks with neither the prologue nor the trained segment end,
-44 with the prologue alone, 45 with the trained segment end alone and 40 with
-both. A floor in the scaling instead of rounding loses 41. Metrics of 11 bits
-or of unbounded width lose the same 40 blocks as 12-bit metrics, while 10-bit
-metrics lose 281. The figures were measured by ``python3
-dv/model/tdec_fixed.py bler``, with ``--prologue off``, ``--handoff-training
-off``, ``--rounding floor`` and ``--metric-bits`` for the variants.
+scaling and the metric width are set by the fixed-point model at P = 16 on the
+300 blocks of the BLER measurement (K = 6,144, 0.43 dB, cap 8, scale 6/8,
+early stop on), where the floating-point decoder loses 35 blocks. The figures
+below were measured by ``python3 dv/model/tdec_fixed.py bler``, with
+``--prologue off``, ``--handoff-training off``, ``--rounding floor`` and
+``--metric-bits`` for the variants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fixed-point variant
+     - blocks lost of 300
+   * - prologue and trained segment end, rounding, 12-bit metrics (the design)
+     - 40
+   * - prologue alone
+     - 44
+   * - trained segment end alone
+     - 45
+   * - neither
+     - 49
+   * - floor in place of rounding in the extrinsic scaling
+     - 41
+   * - 11-bit or unbounded metrics
+     - 40
+   * - 10-bit metrics
+     - 281
 
 Encoder
 -------
@@ -850,6 +866,6 @@ every modify stage against the table applied in entry order, release by the
 owner only and single ownership. It leaves out the error mark, NDI and
 geometry fields, which travel with the entry and follow the same path.
 
-Writing the models fixed three rules of the specification: acquires are
-ordered by the descriptor ring; host commands are ordered where they reach the
-table; NDI toggles against the last granted job of the process.
+The models rest on three rules of the specification: acquires are ordered by
+the descriptor ring, host commands are ordered where they reach the table, and
+NDI toggles against the last granted job of the process.
