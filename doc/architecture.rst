@@ -637,12 +637,11 @@ bursts complete. A bus error response on a TB read or an output write drops the
 job the same way. Its completion, INPUT_ERROR or OUTPUT_ERROR, is given once
 every read and write of the job already issued has returned. Each read burst
 record of the reader carries a drop mark and an arrival mark, and a record with
-both no longer holds its slot busy, so the killed job does not wait for the
-beats of an earlier job ahead of its own in the read buffer. Its beats are
+both marks does not hold its slot busy, so the killed job does not wait for
+the beats of an earlier job ahead of its own in the read buffer. Its beats are
 still discarded when they reach the front, also after the slot has taken a new
-job. A job that ends
-normally is completed with OK, or OUTPUT_ERROR, when the write response of its
-last burst returns.
+job. A job that ends normally is completed with OK, or OUTPUT_ERROR, when the
+write response of its last burst returns.
 
 Control
 -------
