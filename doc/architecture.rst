@@ -95,9 +95,9 @@ The NCO advances on every sample, prefix included, so its phase is continuous.
 The lanes share one complex multiplier in turn. Whole symbols leave the rings
 oldest first, tagged with carrier, subframe, symbol and the bad flag.
 
-The FFT takes 114,688 cycles per millisecond for four carriers (29 %). Its
-output is scaled by 2^-9, so a unit-power constellation point at the nominal
-input level arrives at about 256 LSB.
+The FFT output is scaled by 2^-9, so a unit-power constellation point at the
+nominal input level arrives at about 256 LSB. The FFT load is given under
+Budgets.
 
 The delay lines of 1,024 and 512 samples are split into two single-port banks,
 even slots in one and odd slots in the other. Each butterfly writes the slot
@@ -632,16 +632,16 @@ so they are dropped by a shift. The packer gathers the bits into beats in the
 order of decoded output. A burst is queued only when all its beats are in the
 32-beat output buffer, and then its AW is issued.
 
-A kill drops the job in every stage in the cycle it arrives, and only issued
-bursts complete. A bus error response on a TB read or an output write drops the
-job the same way. Its completion, INPUT_ERROR or OUTPUT_ERROR, is given once
-every read and write of the job already issued has returned. Each read burst
-record of the reader carries a drop mark and an arrival mark, and a record with
-both marks does not hold its slot busy, so the killed job does not wait for
-the beats of an earlier job ahead of its own in the read buffer. Its beats are
-still discarded when they reach the front, also after the slot has taken a new
-job. A job that ends normally is completed with OK, or OUTPUT_ERROR, when the
-write response of its last burst returns.
+A job that ends normally is completed with OK, or OUTPUT_ERROR, when the write
+response of its last burst returns. A kill drops the job in every stage in the
+cycle it arrives, and only issued bursts complete. A bus error response on a
+TB read or an output write drops the job the same way. Its completion,
+INPUT_ERROR or OUTPUT_ERROR, is given once every read and write of the job
+already issued has returned. Each read burst record of the reader carries a
+drop mark and an arrival mark, and a record with both marks does not hold its
+slot busy, so the killed job does not wait for the beats of an earlier job
+ahead of its own in the read buffer. Its beats are still discarded when they
+reach the front, also after the slot has taken a new job.
 
 Control
 -------
