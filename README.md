@@ -110,7 +110,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Killed slot free in mh_crc after its kill, last beat and last response, ten orders | at most 200 cycles | at most 3, at most 1,141 from the kill | `make unit T=crc` |
 | Decoder throughput, 16 engines, six iterations, no early stop, back to back | at most 6,134 cycles a block at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (five other legal tables) | `make unit T=tdec` |
 | Decoder at 4 engines, K = 6,144, same conditions | none (the rating is for 16 engines) | 19,431, equal to the fixed-point model in all 50 compared blocks | `make unit T=tdec4` |
-| RTL BLER at 0.43 dB, 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37), equal to the fixed-point model in every block; float model 9.7 % (29); on RTL that has since changed | `make bler-rtl` |
+| RTL BLER at 0.43 dB, 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37), equal to the fixed-point model in every block; float model 9.7 % (29) | `make bler-rtl` |
 | Float model, K = 6,144, rate 1/3, QPSK, eight iterations | | 14.0, 8.7 and 7.1 % at 0.40, 0.42 and 0.44 dB (1,000 blocks a point, seed 1), so 10 % at about 0.42 dB; the 0.43 dB of `make bler-rtl` comes from the fit (seeds 201 to 203) in the decoder performance notes, Operating point | `make bler-model` |
 | Encoder, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 cycles a block | 3,085 | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst 193,249 cycles (0.484 ms) with early stop, 332,767 (0.833 ms) without; 12 job slots at every loaded boundary, other queues 0; on RTL that has since changed | `make fullload` |
@@ -181,8 +181,6 @@ timed before placement only. No test or mutant row is listed in `dv/known_failur
   cycles apart, so waits of 71 to 80 are argued only.
 - The deadline sweep's kill of a waiting job whose subframe was overwritten (within N + 1 cycles)
   is neither proved nor asserted, because the sweep's proof and `a_sweep_bound` cover deadlines only.
-- mh_rrec has 99.8 % of lines, because the defensive default arm of the `mh_seg` state decode (line
-  174) is neither reached nor excluded. Why other coverage data reached it has not been traced.
 - Two coverage exclusions rest on formal proofs (`tdec_input`, `rrec_order`), and the killed-slot case
   of `mh_harq_comb` is driven only by its testbench (coverage notes, Exclusions).
 - 8 mutant equivalences rest on Yosys `equiv_induct` and 7 on SymbiYosys miters, because eqy frees
