@@ -21,6 +21,10 @@ MH_REDUCE_mh_fft = mh_fft_pkg.N_PAIRS=2
 MH_REDUCE_mh_demap = mh_pkg.QM_MAX=2
 MH_REDUCE_mh_enc = mh_enc_pkg.CB_WORDS=16
 MH_REDUCE_mh_idft = STAGES=0
+# The encoder's QPP lookup is left out of mh_regs, because the decoder's lookup reads the same
+# table through the same logic and keeps the path. With 129 entries the lookup still selects on
+# all eight index bits.
+MH_REDUCE_mh_regs = ENABLE_ENC=0 mh_pkg.N_K_SIZES=129 mh_pkg.N_SEEDS=4
 
 # A sub-module laid out as its own design takes the parameters of its instance from
 # MH_PARAMS_<module>, in the same form. STAGE picks the stage of mh_idft laid out alone.
