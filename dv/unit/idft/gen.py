@@ -30,6 +30,23 @@ CUT_SHORT_LIVE = ((100, 60), (5, 61))
 # long-job phase: a job whose symbols come in at a random rate for longer than the read delays
 # of the seven buffers, so an early symbol of the job leaves while later ones come in
 LONG_JOB = (50, 16, 52)
+# epoch wrap phase: a live symbol holds the output while one-symbol jobs of one slot are each
+# killed once their symbol is queued, so the slot's epoch advances many times while its first
+# killed symbol waits behind the live one; then a live job in that slot
+EPOCH_WRAP_BLOCK_SLOT = 44
+EPOCH_WRAP_SLOT = 43
+EPOCH_WRAP_KILLS = 1100
+# kill at an arrival's due cycle: cut-short jobs fill the arrival count of the first stage, the
+# next symbol waits in the input register and is killed in the cycle in which the oldest
+# arrival of the first stage falls due, then live jobs of the largest and smallest M
+DUE_KILL_CUTS = 110
+DUE_KILL_SLOTS = 50
+DUE_KILL_JOB = (100, 55)
+DUE_KILL_LIVE = ((100, 56), (1, 57))
+# reset phase: jobs at full rate into an empty unit, a reset of one cycle once the output has
+# started, and jobs at full rate from the first cycle after the reset, small M to large
+RESET_BEFORE = [1, 100, 2, 96, 4, 75, 1, 50, 5, 100, 3, 60, 1, 1]
+RESET_AFTER = [1, 100, 1, 2, 100]
 COEF_FRAC = 14
 
 
@@ -149,6 +166,14 @@ def main(out_dir):
     jobs += [(long_m, 7, 0, long_symbols, long_slot)]
     jobs += cut_jobs
     jobs += epoch_jobs
+    jobs += [(1, 8, 0, 1, EPOCH_WRAP_BLOCK_SLOT)]
+    jobs += [(1, 8, 4, 1, EPOCH_WRAP_SLOT)] * EPOCH_WRAP_KILLS
+    jobs += [(2, 8, 0, SYMBOLS_PER_JOB, EPOCH_WRAP_SLOT)]
+    jobs += [(1, 11, 3, 1, i % DUE_KILL_SLOTS) for i in range(DUE_KILL_CUTS)]
+    jobs += [(DUE_KILL_JOB[0], 11, 5, 1, DUE_KILL_JOB[1])]
+    jobs += [(m, 11, 0, SYMBOLS_PER_JOB, slot) for m, slot in DUE_KILL_LIVE]
+    jobs += [(m, 9, 0, SYMBOLS_PER_JOB, None) for m in RESET_BEFORE]
+    jobs += [(m, 10, 0, SYMBOLS_PER_JOB, None) for m in RESET_AFTER]
     write_twiddles(os.path.join(out_dir, "idft_twiddle.txt"))
     write_bfly_coefficients(os.path.join(out_dir, "idft_bfly_coef.txt"))
     write_bias(os.path.join(out_dir, "idft_bias.txt"))

@@ -2,8 +2,8 @@ module tb_idft;
   import mh_pkg::*;
   import mh_idft_pkg::*;
 
-  localparam int MAX_SYMBOLS = 2048;
-  localparam int MAX_SAMPLES = 300000;
+  localparam int MAX_SYMBOLS = 4096;
+  localparam int MAX_SAMPLES = 400000;
   localparam int MAX_TWIDDLES = 20000;
   localparam int WATCHDOG = 1000000;
   localparam real MAX_ERR_LSB = 4.0;
@@ -22,6 +22,18 @@ module tb_idft;
   // an arrival falls due once its symbol has waited this long, which frees a place for the
   // next arrival, so a held input element waits no longer (architecture, inverse DFT)
   localparam int STAMP_WAIT = 1200;
+  // the epoch wrap phase releases the output once the input has been held this long, which only
+  // a unit full of symbols behind the held output does
+  localparam int WRAP_HOLD = 3000;
+  // a job of kill type 4 is killed this many cycles after its last element is taken
+  localparam int LATE_KILL_WAIT = 3;
+  // the reset phase resets the unit at the first symbol start this many cycles after its first
+  // input, when every buffer has arrivals in its delay line and the output has started
+  localparam int RESET_AFTER = 10500;
+  localparam int ARRIVALS_HELD = 512;
+  // An epoch that wraps within this many advances would let the epoch wrap phase's first killed
+  // symbol match again, so the phase must reach it.
+  localparam int WRAP_STEPS_MIN = 512;
   // Twiddle error budget in 2^-14: quarter-wave table at 2^-15 (1/4), first-order correction
   // (1/4 for its rounding, 0.08 for the second-order term), phase truncation (0.02) and the
   // output rounding (1/2). Any rounding to nearest keeps its mean error within half an LSB.
@@ -82,6 +94,7 @@ module tb_idft;
   real exp_im[MAX_SAMPLES];
 
   int errors = 0;
+  int wrap_slot = -1;
 
   // a live symbol entering the arrival queue in the cycle that a live symbol of the same slot
   // and epoch leaves it, counted in the long-job phase
@@ -110,10 +123,15 @@ module tb_idft;
   end
 `endif
 
-  // phases 0, 3, 4 and 6 run with input and output at full rate, phase 5 with the input at full
-  // rate and the output held for EPOCH_STALL cycles
+  // phases 0, 3, 4, 6 and 9 to 11 run with input and output at full rate, phases 5 and 8 with the
+  // input at full rate and the output held for a while
   function automatic bit full_rate(int s);
-    return sym_phase[s] == 0 || sym_phase[s] == 3 || sym_phase[s] == 4 || sym_phase[s] == 6;
+    return sym_phase[s] == 0 || sym_phase[s] == 3 || sym_phase[s] == 4 || sym_phase[s] == 6 ||
+        sym_phase[s] >= 8;
+  endfunction
+
+  function automatic bit in_phase(int s, int phase);
+    return s < n_symbols && sym_phase[s] == phase;
   endfunction
 
   function automatic bit full_rate_in(int s);
@@ -154,6 +172,7 @@ module tb_idft;
           sym_job[s]
       );
       sym_killed[s] = 0;
+      if (sym_phase[s] == 8 && sym_kill[s] == 4 && wrap_slot < 0) wrap_slot = sym_slot[s];
       if (code != 11) begin
         $display("TEST FAILED: bad symbol header %0d", s);
         $finish;
@@ -197,7 +216,17 @@ module tb_idft;
   int cut_short = 0;
   int last_cut_cycle = -1;
   int stall_active = 0;
+  int stall_phase = 0;
   int stall_start = 0;
+  int wrap_started = 0;
+  int due_started = 0;
+  int reset_started = 0;
+  int reset_wait = 0;
+  int reset_done = 0;
+  int reset_busy_check = 0;
+  int kill_late = 0;
+  int kill_late_wait = 0;
+  int due_kills = 0;
 
   task automatic load_element();
     int s;
@@ -239,7 +268,15 @@ module tb_idft;
     if (rst_n && !in_done) begin
       kill_valid <= 1'b0;
       cut_now = 1'b0;
-      if (skip_pending != 0) begin
+      if (reset_started != 0 && reset_done == 0) reset_wait++;
+      if (reset_started != 0 && reset_done == 0 && reset_wait >= RESET_AFTER && eq_valid &&
+          eq_ready && in_k == 0 && in_phase(in_sym, 9)) begin
+        // a reset of one cycle, in the cycle in which the first element just taken is written
+        // into the first stage, so that its arrival enters the delay line with the reset
+        rst_n <= 1'b0;
+        eq_valid <= 1'b0;
+        while (in_phase(in_sym, 9)) in_sym++;
+      end else if (skip_pending != 0) begin
         skip_pending = 0;
         skip_job();
         eq_valid <= 1'b0;
@@ -250,13 +287,19 @@ module tb_idft;
           kill_slot  <= SLOT_W'(sym_slot[in_sym]);
           kill_jobs.push_back(sym_job[in_sym]);
           kills++;
-          cut_short++;
-          last_cut_cycle = cycle;
+          if (sym_phase[in_sym] == 6) begin
+            cut_short++;
+            last_cut_cycle = cycle;
+          end
           skip_job();
           cut_now = 1'b1;
         end else if (eq_valid && eq_ready) begin
           if (in_k == sym_size[in_sym] - 1) begin
             if (sym_kill[in_sym] == 2 && sym_last_job[in_sym] != 0) kill_after = in_sym + 1;
+            if (sym_kill[in_sym] == 4 && sym_last_job[in_sym] != 0) begin
+              kill_late = in_sym + 1;
+              kill_late_wait = LATE_KILL_WAIT;
+            end
             in_k = 0;
             in_sym++;
           end else begin
@@ -265,6 +308,18 @@ module tb_idft;
         end
         if (cut_now) begin
           eq_valid <= 1'b0;
+        end else if (kill_late != 0) begin
+          eq_valid <= 1'b0;
+          if (kill_late_wait > 0) begin
+            kill_late_wait--;
+          end else begin
+            kill_valid <= 1'b1;
+            kill_slot  <= SLOT_W'(sym_slot[kill_late-1]);
+            kill_jobs.push_back(sym_job[kill_late-1]);
+            kills++;
+            kill_late = 0;
+            kill_hold  = KILL_HOLD;
+          end
         end else if (kill_after != 0) begin
           kill_valid <= 1'b1;
           kill_slot  <= SLOT_W'(sym_slot[kill_after-1]);
@@ -298,6 +353,11 @@ module tb_idft;
             eq_valid <= 1'b0;
           end else if (sym_phase[in_sym] == 5 && epoch_started == 0 && out_sym < in_sym) begin
             eq_valid <= 1'b0;
+          end else if ((sym_phase[in_sym] == 8 && wrap_started == 0 ||
+                        sym_phase[in_sym] == 11 && due_started == 0 ||
+                        sym_phase[in_sym] == 9 && reset_started == 0) && out_sym < in_sym) begin
+            // these phases start on an empty unit
+            eq_valid <= 1'b0;
           end else if (sym_phase[in_sym] == 7 && long_started == 0 && out_sym < in_sym) begin
             // the long-job phase also starts on an empty unit, so its jobs are not queued
             // behind earlier symbols
@@ -311,8 +371,16 @@ module tb_idft;
             if (sym_phase[in_sym] == 5 && epoch_started == 0) begin
               epoch_started = 1;
               stall_active  = 1;
+              stall_phase   = 5;
               stall_start   = cycle;
             end
+            if (sym_phase[in_sym] == 8 && wrap_started == 0) begin
+              wrap_started = 1;
+              stall_active = 1;
+              stall_phase  = 8;
+            end
+            if (sym_phase[in_sym] == 11) due_started = 1;
+            if (sym_phase[in_sym] == 9) reset_started = 1;
             load_element();
             eq_valid <= 1'b1;
           end else begin
@@ -322,6 +390,96 @@ module tb_idft;
       end
     end
   end
+
+  // The reset of the reset phase drops every symbol not yet out, and the unit must be idle in the
+  // first cycle after it.
+  int reset_stamps[BUFFERS];
+  int reset_arrival = -1;
+  int reset_dropped = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_started != 0 && reset_done == 0) begin
+      reset_done = 1;
+      rst_n <= 1'b1;
+      for (int s = out_sym; s < n_symbols; s++) begin
+        if (sym_phase[s] == 9 && sym_killed[s] == 0) begin
+          sym_killed[s] = 1;
+          reset_dropped++;
+        end
+      end
+      out_k = 0;
+      skip_killed();
+      reset_busy_check = 1;
+`ifdef MH_TB_INTERNAL
+      reset_arrival = int'(dut.g_stage[0].u_stage.u_buf.stamp_push);
+      reset_stamps[0] = int'(dut.g_stage[0].u_stage.u_buf.stamp_count);
+      reset_stamps[1] = int'(dut.g_stage[1].u_stage.u_buf.stamp_count);
+      reset_stamps[2] = int'(dut.g_stage[2].u_stage.u_buf.stamp_count);
+      reset_stamps[3] = int'(dut.g_stage[3].u_stage.u_buf.stamp_count);
+      reset_stamps[4] = int'(dut.g_stage[4].u_stage.u_buf.stamp_count);
+      reset_stamps[5] = int'(dut.g_stage[5].u_stage.u_buf.stamp_count);
+      reset_stamps[BUFFERS-1] = int'(dut.u_out.u_buf.stamp_count);
+`endif
+    end
+  end
+
+  task automatic report_reset();
+    string line;
+    $display("reset phase: %0d symbols not delivered because of the reset, %0d sent after it",
+             reset_dropped, count_phase(10));
+    if (reset_done == 0 || reset_dropped == 0) begin
+      errors++;
+      $display("ERROR: the reset phase did not reset the unit with symbols in it");
+    end
+`ifdef MH_TB_INTERNAL
+    line = "arrivals in the delay line of each buffer at the reset:";
+    for (int k = 0; k < BUFFERS; k++) line = {line, $sformatf(" %0d", reset_stamps[k])};
+    $display("%s, first stage arrival in the reset cycle: %0d", line, reset_arrival);
+    for (int k = 0; k < BUFFERS; k++) begin
+      if (reset_stamps[k] == 0) begin
+        errors++;
+        $display("ERROR: buffer %0d had no arrival in its delay line at the reset", k);
+      end
+    end
+    if (reset_arrival != 1) begin
+      errors++;
+      $display("ERROR: no arrival entered the first stage's delay line in the reset cycle");
+    end
+`endif
+  endtask
+
+  task automatic report_wrap();
+`ifdef MH_TB_INTERNAL
+    $display("epoch wrap phase: %0d epoch advances of slot %0d while its first killed symbol waited (at least %0d)",
+             wrap_steps, wrap_slot, WRAP_STEPS_MIN);
+    if (wrap_steps < WRAP_STEPS_MIN) begin
+      errors++;
+      $display("ERROR: the epoch wrap phase advanced the epoch too few times");
+    end
+    $display("due-kill phase: %0d kills of a held first element as the first stage's oldest arrival fell due",
+             due_kills);
+    if (due_kills != 1) begin
+      errors++;
+      $display("ERROR: the due-kill phase did not kill its held element in a due cycle");
+    end
+    $display("input register: %0d elements taken while the first stage held the one before, %0d while a symbol cut short waited for its closing write",
+             capture_held, capture_abort);
+    if (capture_held == 0 || capture_abort == 0) begin
+      errors++;
+      $display("ERROR: the input register never took an element while its head was held");
+    end
+    report_read_delay();
+`else
+    $display("netlist build: epoch advances, due-cycle kill, input register captures and read delays not measured");
+`endif
+  endtask
+
+  function automatic int count_phase(int phase);
+    int c;
+    c = 0;
+    for (int s = 0; s < n_symbols; s++) c += int'(sym_phase[s] == phase);
+    return c;
+  endfunction
 
   // checker
   real max_err = 0.0;
@@ -367,6 +525,11 @@ module tb_idft;
   int step_to[MAX_STEPS];
   int step_idle[MAX_STEPS];
   int step_stall[MAX_STEPS];
+  int n_empty_steps = 0;
+  int empty_from[MAX_STEPS];
+  int empty_to[MAX_STEPS];
+  int empty_idle[MAX_STEPS];
+  int empty_phase[MAX_STEPS];
   int in_first_cycle[MAX_SYMBOLS];
   int cut_hold = 0;
   int cut_hold_start = 0;
@@ -376,6 +539,7 @@ module tb_idft;
   int cut_hold_max_start = 0;
   int cut_hold_max_cuts = 0;
   int cut_hold_total = 0;
+  int input_held = 0;
   int latency_min = 0;
   int latency_max = 0;
 
@@ -393,7 +557,20 @@ module tb_idft;
       end
       if (td_valid && td_ready) check_element();
       if (kill_valid) apply_kill();
-      if (stall_active != 0 && in_done != 0 && cycle - stall_start >= EPOCH_STALL) stall_active = 0;
+      if (eq_valid && !eq_ready) input_held++;
+      else input_held = 0;
+      if (stall_active != 0 && stall_phase == 5 && !in_phase(in_sym, 5) &&
+          cycle - stall_start >= EPOCH_STALL)
+        stall_active = 0;
+      if (stall_active != 0 && stall_phase == 8 && (!in_phase(in_sym, 8) || input_held >= WRAP_HOLD))
+        stall_active = 0;
+      if (reset_busy_check != 0) begin
+        reset_busy_check = 0;
+        if (busy != '0) begin
+          errors++;
+          $display("ERROR: busy %h in the first cycle after the reset", busy);
+        end
+      end
       if (stall_active != 0) td_ready <= 1'b0;
       else td_ready <= (out_sym < n_symbols && full_rate_in(out_sym)) || (($urandom % 10) < 7);
       if (eq_valid && !eq_ready && in_sym < n_symbols && sym_phase[in_sym] == 3) begin
@@ -478,9 +655,14 @@ module tb_idft;
             exp_im[idx]
         );
     end
-    // the cut-short phase holds its input between symbols, so its output gaps are not counted
-    if (full_rate(s) && sym_phase[s] != 6 && (out_k != 0 || sym_index[s] != 0)) begin
+    // the cut-short, epoch wrap and due-kill phases hold their input between symbols, so their
+    // output gaps are not counted
+    if (full_rate(s) && sym_phase[s] != 6 && sym_phase[s] != 8 && sym_phase[s] != 11 &&
+        (out_k != 0 || sym_index[s] != 0)) begin
       if (cycle - last_out_cycle > max_job_gap) max_job_gap = cycle - last_out_cycle;
+      if (cycle - last_out_cycle > MAX_JOB_GAP)
+        $display("output gap of %0d cycles inside a job: phase %0d, M=%0d, symbol %0d element %0d",
+                 cycle - last_out_cycle, sym_phase[s], sym_num_rb[s], s, out_k);
     end
     if (sym_phase[s] == 3 && out_k == 0) begin
       if (latency_max == 0 || cycle - in_first_cycle[s] < latency_min)
@@ -494,6 +676,15 @@ module tb_idft;
       step_idle[n_steps] = cycle - last_out_cycle - 1;
       step_stall[n_steps] = in_stall[s];
       n_steps++;
+    end
+    // job boundaries of the reset phase, which starts on an empty unit and again after the reset
+    if ((sym_phase[s] == 9 || sym_phase[s] == 10) && out_k == 0 && sym_index[s] == 0 && s > 0 &&
+        sym_phase[s-1] == sym_phase[s] && n_empty_steps < MAX_STEPS) begin
+      empty_from[n_empty_steps] = sym_num_rb[s-1];
+      empty_to[n_empty_steps] = sym_num_rb[s];
+      empty_idle[n_empty_steps] = cycle - last_out_cycle - 1;
+      empty_phase[n_empty_steps] = sym_phase[s];
+      n_empty_steps++;
     end
     last_out_cycle = cycle;
     if (sym_phase[s] == 0) begin
@@ -610,6 +801,16 @@ module tb_idft;
     $display("largest excess idle output at a size step: %0d cycles (bound %0d)", worst,
              MAX_STEP_IDLE);
     if (worst > MAX_STEP_IDLE) errors++;
+    $display("reset phase job boundaries (before, after the reset): M from, M to, idle output cycles");
+    worst = 0;
+    for (int i = 0; i < n_empty_steps; i++) begin
+      $display("  %s %3d -> %3d  %6d", (empty_phase[i] == 9) ? "before" : "after ", empty_from[i],
+               empty_to[i], empty_idle[i]);
+      if (empty_idle[i] > worst) worst = empty_idle[i];
+    end
+    $display("largest idle output at a job boundary of the reset phase: %0d cycles (bound %0d)",
+             worst, MAX_STEP_IDLE);
+    if (worst > MAX_STEP_IDLE || n_empty_steps == 0) errors++;
   endtask
 
   task automatic report_twiddles();
@@ -680,6 +881,8 @@ module tb_idft;
 `endif
     report_steps();
     report_cut_short();
+    report_reset();
+    report_wrap();
 `ifdef MH_TB_INTERNAL
     report_queues();
 `else
@@ -746,6 +949,134 @@ module tb_idft;
   always @(posedge clk) begin
     if (rst_n && int'(dut.u_out.u_buf.stamp_count) > stamp_peak[BUFFERS-1])
       stamp_peak[BUFFERS-1] = int'(dut.u_out.u_buf.stamp_count);
+  end
+
+  // Every buffer reads a symbol no earlier than STAMP_WAIT cycles after its first element was
+  // written (architecture, inverse DFT), counted from the buffer's ports. A reset empties the
+  // buffers, so the arrivals seen before it are forgotten.
+  longint arr_time[BUFFERS][ARRIVALS_HELD];
+  int arr_head[BUFFERS];
+  int arr_tail[BUFFERS];
+  bit arr_open[BUFFERS];
+  bit rd_open[BUFFERS];
+  int read_starts[BUFFERS];
+  longint read_wait_min[BUFFERS];
+  int read_early = 0;
+
+  task automatic read_delay_probe(int k, bit wr_valid, bit wr_ready, bit wr_sym_last, bit rd_en,
+                                  bit rd_last);
+    longint wait_cycles;
+    if (wr_valid && wr_ready) begin
+      if (!arr_open[k]) begin
+        if (arr_tail[k] - arr_head[k] == ARRIVALS_HELD) begin
+          errors++;
+          $display("ERROR: more arrivals in buffer %0d than the testbench holds", k);
+        end
+        arr_time[k][arr_tail[k]%ARRIVALS_HELD] = longint'($time);
+        arr_tail[k]++;
+      end
+      arr_open[k] = !wr_sym_last;
+    end
+    if (rd_en) begin
+      if (!rd_open[k]) begin
+        if (arr_tail[k] == arr_head[k]) begin
+          errors++;
+          $display("ERROR: buffer %0d reads a symbol that has not arrived", k);
+        end else begin
+          // two time units a cycle
+          wait_cycles = (longint'($time) - arr_time[k][arr_head[k]%ARRIVALS_HELD]) / 2;
+          arr_head[k]++;
+          read_starts[k]++;
+          if (read_starts[k] == 1 || wait_cycles < read_wait_min[k])
+            read_wait_min[k] = wait_cycles;
+          if (wait_cycles < STAMP_WAIT) begin
+            read_early++;
+            errors++;
+            if (read_early < 10)
+              $display("ERROR: buffer %0d reads a symbol %0d cycles after its arrival", k,
+                       wait_cycles);
+          end
+        end
+      end
+      rd_open[k] = !rd_last;
+    end
+  endtask
+
+  task automatic read_delay_clear(int k);
+    arr_head[k] = 0;
+    arr_tail[k] = 0;
+    arr_open[k] = 1'b0;
+    rd_open[k]  = 1'b0;
+  endtask
+
+  for (genvar k = 0; k < BUFFERS - 1; k++) begin : g_read_delay_probe
+    always @(posedge clk) begin
+      if (!rst_n) read_delay_clear(k);
+      else
+        read_delay_probe(k, dut.g_stage[k].u_stage.u_buf.i_wr_valid,
+                         dut.g_stage[k].u_stage.u_buf.o_wr_ready,
+                         dut.g_stage[k].u_stage.u_buf.i_wr.sym_last,
+                         dut.g_stage[k].u_stage.u_buf.i_rd_en,
+                         dut.g_stage[k].u_stage.u_buf.i_rd_last);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) read_delay_clear(BUFFERS - 1);
+    else
+      read_delay_probe(BUFFERS - 1, dut.u_out.u_buf.i_wr_valid, dut.u_out.u_buf.o_wr_ready,
+                       dut.u_out.u_buf.i_wr.sym_last, dut.u_out.u_buf.i_rd_en,
+                       dut.u_out.u_buf.i_rd_last);
+  end
+
+  task automatic report_read_delay();
+    string line;
+    line = "shortest read delay per buffer (stage buffers 0 to 5, output buffer):";
+    for (int k = 0; k < BUFFERS; k++) line = {line, $sformatf(" %0d", read_wait_min[k])};
+    $display("%s (bound %0d), %0d reads earlier", line, STAMP_WAIT, read_early);
+    for (int k = 0; k < BUFFERS; k++) begin
+      if (read_starts[k] == 0) begin
+        errors++;
+        $display("ERROR: buffer %0d read no symbol", k);
+      end
+    end
+  endtask
+
+  // The input register takes an element while the first stage holds the one before it, and while
+  // a symbol cut short waits for its closing write.
+  int capture_held = 0;
+  int capture_abort = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && eq_valid && eq_ready) begin
+      if (dut.skid_valid_r[0] && !dut.in_fire) capture_held++;
+      if (dut.in_abort_r) capture_abort++;
+    end
+  end
+
+  // The held first element of the due-kill phase's killed job is killed in a cycle in which the
+  // first stage's arrival count is full and its oldest arrival falls due.
+  always @(negedge clk) begin
+    if (rst_n && in_sym < n_symbols && sym_kill[in_sym] == 5 && in_k > 0 && skip_pending == 0 &&
+        dut.skid_valid_r[0] && dut.skid_data_r[0].first &&
+        int'(dut.skid_data_r[0].slot) == sym_slot[in_sym] &&
+        dut.g_stage[0].u_stage.u_buf.stamp_pop && !dut.g_stage[0].u_stage.u_buf.stamp_ready) begin
+      kill_valid = 1'b1;
+      kill_slot = SLOT_W'(sym_slot[in_sym]);
+      kill_jobs.push_back(sym_job[in_sym]);
+      kills++;
+      due_kills++;
+      skip_pending = 1;
+    end
+  end
+
+  // epoch advances of the epoch wrap phase's slot while its first killed symbol waits behind the
+  // held output
+  int wrap_steps = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && stall_active != 0 && stall_phase == 8 && wrap_slot >= 0 && dut.epoch_step[wrap_slot])
+      wrap_steps++;
   end
 
   task automatic report_queues();
