@@ -270,7 +270,9 @@ module tb_idft;
       cut_now = 1'b0;
       if (reset_started != 0 && reset_done == 0) reset_wait++;
       if (reset_started != 0 && reset_done == 0 && reset_wait >= RESET_AFTER && eq_valid &&
-          eq_ready && in_k == 0 && in_phase(in_sym, 9)) begin
+          eq_ready && in_k == 0 && in_phase(
+              in_sym, 9
+          )) begin
         // a reset of one cycle, in the cycle in which the first element just taken is written
         // into the first stage, so that its arrival enters the delay line with the reset
         rst_n <= 1'b0;
@@ -318,7 +320,7 @@ module tb_idft;
             kill_jobs.push_back(sym_job[kill_late-1]);
             kills++;
             kill_late = 0;
-            kill_hold  = KILL_HOLD;
+            kill_hold = KILL_HOLD;
           end
         end else if (kill_after != 0) begin
           kill_valid <= 1'b1;
@@ -450,27 +452,31 @@ module tb_idft;
 
   task automatic report_wrap();
 `ifdef MH_TB_INTERNAL
-    $display("epoch wrap phase: %0d epoch advances of slot %0d while its first killed symbol waited (at least %0d)",
-             wrap_steps, wrap_slot, WRAP_STEPS_MIN);
+    $display(
+        "epoch wrap phase: %0d epoch advances of slot %0d while its first killed symbol waited (at least %0d)",
+        wrap_steps, wrap_slot, WRAP_STEPS_MIN);
     if (wrap_steps < WRAP_STEPS_MIN) begin
       errors++;
       $display("ERROR: the epoch wrap phase advanced the epoch too few times");
     end
-    $display("due-kill phase: %0d kills of a held first element as the first stage's oldest arrival fell due",
-             due_kills);
+    $display(
+        "due-kill phase: %0d kills of a held first element as the first stage's oldest arrival fell due",
+        due_kills);
     if (due_kills != 1) begin
       errors++;
       $display("ERROR: the due-kill phase did not kill its held element in a due cycle");
     end
-    $display("input register: %0d elements taken while the first stage held the one before, %0d while a symbol cut short waited for its closing write",
-             capture_held, capture_abort);
+    $display(
+        "input register: %0d elements taken while the first stage held the one before, %0d while a symbol cut short waited for its closing write",
+        capture_held, capture_abort);
     if (capture_held == 0 || capture_abort == 0) begin
       errors++;
       $display("ERROR: the input register never took an element while its head was held");
     end
     report_read_delay();
 `else
-    $display("netlist build: epoch advances, due-cycle kill, input register captures and read delays not measured");
+    $display(
+        "netlist build: epoch advances, due-cycle kill, input register captures and read delays not measured");
 `endif
   endtask
 
@@ -559,10 +565,13 @@ module tb_idft;
       if (kill_valid) apply_kill();
       if (eq_valid && !eq_ready) input_held++;
       else input_held = 0;
-      if (stall_active != 0 && stall_phase == 5 && !in_phase(in_sym, 5) &&
-          cycle - stall_start >= EPOCH_STALL)
+      if (stall_active != 0 && stall_phase == 5 && !in_phase(
+              in_sym, 5
+          ) && cycle - stall_start >= EPOCH_STALL)
         stall_active = 0;
-      if (stall_active != 0 && stall_phase == 8 && (!in_phase(in_sym, 8) || input_held >= WRAP_HOLD))
+      if (stall_active != 0 && stall_phase == 8 && (!in_phase(
+              in_sym, 8
+          ) || input_held >= WRAP_HOLD))
         stall_active = 0;
       if (reset_busy_check != 0) begin
         reset_busy_check = 0;
@@ -657,12 +666,20 @@ module tb_idft;
     end
     // the cut-short, epoch wrap and due-kill phases hold their input between symbols, so their
     // output gaps are not counted
-    if (full_rate(s) && sym_phase[s] != 6 && sym_phase[s] != 8 && sym_phase[s] != 11 &&
-        (out_k != 0 || sym_index[s] != 0)) begin
+    if (full_rate(
+            s
+        ) && sym_phase[s] != 6 && sym_phase[s] != 8 && sym_phase[s] != 11 &&
+            (out_k != 0 || sym_index[s] != 0)) begin
       if (cycle - last_out_cycle > max_job_gap) max_job_gap = cycle - last_out_cycle;
       if (cycle - last_out_cycle > MAX_JOB_GAP)
-        $display("output gap of %0d cycles inside a job: phase %0d, M=%0d, symbol %0d element %0d",
-                 cycle - last_out_cycle, sym_phase[s], sym_num_rb[s], s, out_k);
+        $display(
+            "output gap of %0d cycles inside a job: phase %0d, M=%0d, symbol %0d element %0d",
+            cycle - last_out_cycle,
+            sym_phase[s],
+            sym_num_rb[s],
+            s,
+            out_k
+        );
     end
     if (sym_phase[s] == 3 && out_k == 0) begin
       if (latency_max == 0 || cycle - in_first_cycle[s] < latency_min)
@@ -801,7 +818,8 @@ module tb_idft;
     $display("largest excess idle output at a size step: %0d cycles (bound %0d)", worst,
              MAX_STEP_IDLE);
     if (worst > MAX_STEP_IDLE) errors++;
-    $display("reset phase job boundaries (before, after the reset): M from, M to, idle output cycles");
+    $display(
+        "reset phase job boundaries (before, after the reset): M from, M to, idle output cycles");
     worst = 0;
     for (int i = 0; i < n_empty_steps; i++) begin
       $display("  %s %3d -> %3d  %6d", (empty_phase[i] == 9) ? "before" : "after ", empty_from[i],
@@ -987,14 +1005,14 @@ module tb_idft;
           wait_cycles = (longint'($time) - arr_time[k][arr_head[k]%ARRIVALS_HELD]) / 2;
           arr_head[k]++;
           read_starts[k]++;
-          if (read_starts[k] == 1 || wait_cycles < read_wait_min[k])
-            read_wait_min[k] = wait_cycles;
+          if (read_starts[k] == 1 || wait_cycles < read_wait_min[k]) read_wait_min[k] = wait_cycles;
           if (wait_cycles < STAMP_WAIT) begin
             read_early++;
             errors++;
             if (read_early < 10)
-              $display("ERROR: buffer %0d reads a symbol %0d cycles after its arrival", k,
-                       wait_cycles);
+              $display(
+                  "ERROR: buffer %0d reads a symbol %0d cycles after its arrival", k, wait_cycles
+              );
           end
         end
       end
@@ -1013,11 +1031,10 @@ module tb_idft;
     always @(posedge clk) begin
       if (!rst_n) read_delay_clear(k);
       else
-        read_delay_probe(k, dut.g_stage[k].u_stage.u_buf.i_wr_valid,
-                         dut.g_stage[k].u_stage.u_buf.o_wr_ready,
-                         dut.g_stage[k].u_stage.u_buf.i_wr.sym_last,
-                         dut.g_stage[k].u_stage.u_buf.i_rd_en,
-                         dut.g_stage[k].u_stage.u_buf.i_rd_last);
+        read_delay_probe(
+            k, dut.g_stage[k].u_stage.u_buf.i_wr_valid, dut.g_stage[k].u_stage.u_buf.o_wr_ready,
+            dut.g_stage[k].u_stage.u_buf.i_wr.sym_last, dut.g_stage[k].u_stage.u_buf.i_rd_en,
+            dut.g_stage[k].u_stage.u_buf.i_rd_last);
     end
   end
 
@@ -1062,7 +1079,7 @@ module tb_idft;
         int'(dut.skid_data_r[0].slot) == sym_slot[in_sym] &&
         dut.g_stage[0].u_stage.u_buf.stamp_pop && !dut.g_stage[0].u_stage.u_buf.stamp_ready) begin
       kill_valid = 1'b1;
-      kill_slot = SLOT_W'(sym_slot[in_sym]);
+      kill_slot  = SLOT_W'(sym_slot[in_sym]);
       kill_jobs.push_back(sym_job[in_sym]);
       kills++;
       due_kills++;
