@@ -157,12 +157,15 @@ that the digit-reversed reads of the output stage, like the reads and writes of
 the other stages, change bank every few elements. A stage reads a symbol once
 all of its elements are in the banks and no earlier than 1,200 cycles after its
 first element arrived. Every symbol therefore spends at least 8,400 cycles in
-the unit whatever its size, and symbols leave with the spacing they arrived
-with, so a change of M between jobs leaves no idle output. The ring holds the
-symbol being read, 1,200 cycles of later symbols and a 1,200-element symbol
-being written. A symbol waits at the input of a stage only while the words it
-needs are still taken, 128 symbols already wait there or its arrival time finds
-no room (see below).
+the unit whatever its size. A shorter symbol that comes in at full rate is read
+when its delay runs out, so such symbols leave with the spacing they arrived
+with. A symbol of 1,200 elements (M = 100) is read only when its last element
+reaches the banks, a few cycles after its delay, and from an empty unit this lag
+builds up along a job and over the seven buffers. The ring holds the symbol
+being read, 1,200 cycles of later symbols and a 1,200-element symbol being
+written. A symbol waits at the input of a stage only while the words it needs
+are still taken, 128 symbols already wait there or its arrival time finds no
+room (see below).
 
 The read delay is the same for every M. A stage can read a symbol only once its
 last element is in, so a symbol of N elements is read no earlier than N cycles
@@ -252,8 +255,18 @@ back at full rate with M = 1, 1, 100, 100, 1, 2, 50, 4, 75, 96, 96, 3, 60, 100,
 5 and 1. At every job boundary it counts the cycles without output between the
 last element of one job and the first element of the next, and subtracts the
 largest such count at a boundary between jobs of equal size. The result must
-not exceed 300 cycles, the setup allowance of the front end per job. Every
-boundary of the case measures 0.
+not exceed 300 cycles, the setup allowance of the front end per job. The case
+starts its jobs behind a backlog of earlier symbols, and every boundary
+measures 0.
+
+The reset case of the same test drives jobs at full rate into an empty unit,
+before and after a reset of one cycle, with M = 100 following M = 1 and M = 2.
+Its M = 100 jobs leave with output gaps of up to 8 cycles inside a job and 16
+idle cycles at the step from M = 1 to M = 100 (``make unit T=idft_empty``).
+This is within the 300-cycle allowance but above the 4-cycle bound that the
+test holds the other full-rate jobs to inside a job. ``make unit T=idft``
+checks these gaps against 300 cycles, and ``make unit T=idft_empty`` against 4
+cycles, which it fails as a known issue.
 
 Rate recovery and HARQ
 ----------------------
