@@ -12,7 +12,7 @@ TOP_PARAMS ?=
 # most unit tests spend nearly all their time in the C++ compiler, so their models are compiled
 # without optimization; the units listed here simulate for seconds, again for each of their mutant
 # rows, and keep -O1, as does the top level
-UNIT_OPTIMIZED := enc idft ingress rrec tdec
+UNIT_OPTIMIZED := enc idft idft_empty ingress rrec tdec
 UNIT_CFLAGS = $(if $(filter $(T),$(UNIT_OPTIMIZED)),,-CFLAGS -O0)
 # UNIT_GEN=0 runs on the stimulus already in the build folder, as the mutant runs do
 UNIT_GEN ?= 1

@@ -27,7 +27,8 @@ reference model and decoder performance notes in `dv/`. Software uses `sw/mh_bdm
 - **Receive chain.** QPSK to 256QAM on one or four carriers, every legal M (radix 5 included), one
   or several code blocks from K = 40 with filler bits to 6,144, transmissions longer than the
   circular buffer, HARQ combining and several jobs on one subframe. The inverse DFT changes size
-  between jobs without idle output, because every symbol leaves at the latency of the largest.
+  between jobs behind a backlog without idle output, because every symbol leaves at the latency of
+  the largest.
 - **Turbo decoder.** Sixteen engines by default (`N_ENGINES` 1, 2, 4, 8 or 16, of which 4 and 16
   are simulated in `make test` and 2, 4 and 16 synthesized), parallelism from K (K = 528 and 1,008
   run 33 and 63 steps an engine), QPP banking with a crossbar, forward prologue, trained segment
@@ -104,7 +105,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 |---|---|---|---|
 | Front-end accuracy: FFT against the rounded ideal, ingress derotation, reference generation (every legal M), MMSE equalizer and demapper against NumPy | | FFT max error 1 LSB and SNR at least 52.8 dB for QAM at -26 dBFS; derotation SNR 67.1 dB; reference max error 8.7e-4; equalizer max error 0.97 LSB; demapper within 1 LSB of max-log | `make unit T=fft`, `ingress`, `chest_zc`, `eq`, `demap` |
 | Inverse DFT, all 34 legal M | | max error 2.02 LSB, SNR 71.2 dB, mean signed error within the rounding bias of every M | `make unit T=idft` |
-| Inverse DFT idle output at a change of M, jobs back to back | at most 300 cycles | 0 at every step, M = 1 to 100 and back | `make unit T=idft` |
+| Inverse DFT idle output at a change of M, jobs back to back | at most 300 cycles | 0 at every step behind a backlog, M = 1 to 100 and back; from an empty unit 16 at M = 1 to 100 and gaps of up to 8 inside an M = 100 job | `make unit T=idft`, `make unit T=idft_empty` |
 | Inverse DFT input hold, arrival count full after 120 symbols cut short by kills | at most 1,200 cycles (the architecture's arrival wait) | 961 cycles | `make unit T=idft` |
 | CRC polynomial or start value in use after its last register write | at most 32 cycles | 18, over 53 write bursts with gaps of 1 to 24 cycles | `make unit T=crc_engine` |
 | Killed slot free in mh_crc after its kill, last beat and last response, ten orders | at most 200 cycles | at most 3, at most 1,141 from the kill | `make unit T=crc` |
@@ -149,7 +150,7 @@ violation and no negative slack at either corner (synthesis notes, Layout).
 ## Known issues
 
 Release 1.0 is not claimed, because not every unit has a finished layout and the whole design is
-timed before placement only. No test or mutant row is listed in `dv/known_failures.txt`.
+timed before placement only. One unit test, `idft_empty`, is listed in `dv/known_failures.txt` (see below).
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish. `make synth-whole` predates the changes of design review C27 to C29 and the `PARITY_INJECT`
@@ -210,8 +211,15 @@ timed before placement only. No test or mutant row is listed in `dv/known_failur
 - The inverse DFT holds every symbol about 8,400 cycles, adding about 8,000 to a small-M job,
   because a shorter delay would idle the output at a step to a larger M (architecture, Front end).
   Symbols cut short by kills can hold its input (961 cycles), which the specification does not bound.
-- The inverse DFT's input register and arrival delay line (design review C21) have had no outside
-  review. The delay line has no reset, so its output is ignored for 1,200 cycles. Its twiddles hit the
+- Jobs of M = 100 sent into an empty mh_idft leave with output gaps of up to 8 cycles inside a job
+  and 16 idle cycles at a step from M = 1, because a symbol of 1,200 elements is read only once its
+  last element is in. This is within the 300-cycle job allowance but fails the 4-cycle bound of
+  `make unit T=idft_empty` (listed in `dv/known_failures.txt`), and `make unit T=idft` holds those
+  two phases to the allowance only, so a fault that widens such gaps below 300 cycles would pass it.
+- The arrival delay lines of the inverse DFT have no reset and are ignored for exactly their length,
+  1,200 cycles, after reset. `make unit T=idft` checks a one-cycle reset in traffic and the read
+  delay of every buffer on the RTL, and `make gls-reset UNIT=mh_idft` checks the netlist from
+  unknown state only. Its twiddles hit the
   nearest 2^-14 value in 57 % of phases (largest error 1.01 LSB, mean +0.24 LSB), because of the
   quarter-wave table at 2^-15 and double rounding.
 - `STAT_CB` is compared as a range where a kill races the end of a block (`abort_writeback`,
