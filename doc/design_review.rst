@@ -25,6 +25,8 @@ The rows come from these reviews:
 * C28: random traffic with every setting drawn from its register range;
 * C29: the port-timed kills of the mh_enc unit test that its netlist build
   uses.
+* C30: a review of the inverse DFT's input register, slot epochs and arrival
+  delay line by a reviewer outside its design.
 
 .. list-table::
    :header-rows: 1
@@ -315,4 +317,9 @@ The rows come from these reviews:
      - An encode job killed 100 or 200 cycles after it is taken, while the TB beats of the job taken before it (two code blocks of K = 6,144) wait in the reader's beat buffer for the fill stage. The killed job's read bursts are answered soon after the kill or were answered before it, but the reader shows its slot busy until its beats reach the head of the buffer and are discarded, which follows the encoding of the job ahead. The slot is released 2,509 to 6,890 cycles after the kill, while the specification (Kill path) lets a unit wait only for the bus requests that it has already issued and the completion of a killed job is due within 4,000 cycles.
      - serious
      - Each burst record of ``mh_enc_reader`` carries a drop mark, set while its slot is dropped and kept until the record is reused, and an arrival mark, set by its last beat. A record with both marks does not hold its slot busy, and the drop mark discards its beats at the head of the buffer, also after the slot has been given to a new job. An assertion at the end of ``mh_enc_reader`` checks that no job is started in a slot that still has a record without a drop mark. An INPUT_ERROR or OUTPUT_ERROR completion likewise does not wait for the job's beats to be discarded.
-     - ``make unit T=enc``, jobs killed 40, 100 and 200 cycles after they are taken behind a job of two code blocks of K = 6,144 (before the killed job's read is issued, while it is under way, and after it has been answered), each required to free its slot within 400 cycles of the kill (18 and 1 cycles for the kills at 100 and 200 cycles). The netlist build of ``make gls`` leaves out ``MH_TB_INTERNAL``; the same testbench built that way on the RTL by hand passes, with its queue cases killed 100 cycles after the take. No netlist of the current ``mh_enc_reader`` has been run. ``make top T=random_enc_1``, ``T=encode_errors`` and ``T=encode_roundtrip``
+     - ``make unit T=enc``, jobs killed 40, 100 and 200 cycles after they are taken behind a job of two code blocks of K = 6,144 (before the killed job's read is issued, while it is under way, and after it has been answered), each required to free its slot within 400 cycles of the kill (18 and 1 cycles for the kills at 100 and 200 cycles). The netlist build of ``make gls`` leaves out ``MH_TB_INTERNAL``; the same testbench built that way on the RTL by hand passes, with its queue cases killed 100 cycles after the take. ``make gls UNIT=mh_enc`` passes on the netlist of the current RTL. ``make top T=random_enc_1``, ``T=encode_errors`` and ``T=encode_roundtrip``
+   * - C30
+     - Jobs of three symbols at full rate sent into an empty ``mh_idft`` (also right after a reset in traffic), M = 1 then M = 100 and M = 2 then M = 100. An M = 100 symbol has 1,200 elements, as many as the read delay, so each buffer reads it only once its last element is in the banks, 1,201 cycles or more after its first, and the lag builds up along the job and the seven buffers. The output shows gaps of 8 and 6 cycles inside the M = 100 job and 16 and 8 idle cycles at the steps from M = 1 and M = 2, where the architecture stated that symbols leave with the spacing they arrived with. The input never stalls.
+     - minor
+     - None in the RTL. The gaps stay within the 300-cycle allowance of a job boundary that the specification sets, and behind a backlog (the size-step case) every boundary measures 0. A read delay longer than the longest symbol would need more room in each ring. The architecture (Front end) states the behaviour. The same review found the input register, the epochs and the delay line sound: no arrival from before a reset is taken as live, because the delay line and its warm count both have 1,200 stages and no stage writes in the first cycle after reset; an epoch cannot alias, because each advance needs a live symbol queued after the previous one and the buffers hold about 910 symbols against 2,048 epoch values.
+     - ``make unit T=idft_empty`` (fails, listed in ``dv/known_failures.txt``: the gaps against the testbench's bound of 4 cycles inside a job); ``make unit T=idft`` (the same phases against the 300-cycle allowance, a one-cycle reset in traffic with arrivals in every delay line, the read delay of every symbol in each of the seven buffers at least 1,200 cycles, 911 epoch advances while a killed symbol waits, a kill in the cycle an arrival falls due)
