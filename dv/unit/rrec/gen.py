@@ -72,8 +72,9 @@ def llr_value(mode):
 
 class Job:
     def __init__(self, slot, qm, rv, k_plus, k_minus=0, c=1, c_minus=0, e_list=None,
-                 mode="rand", kill_at=-1, inject=0, stall=0, table=0):
+                 mode="rand", kill_at=-1, inject=0, stall=0, table=0, withdraw=0):
         self.slot, self.qm, self.rv, self.table = slot, qm, rv, table
+        self.withdraw = withdraw
         self.k_plus, self.k_minus, self.c, self.c_minus = k_plus, k_minus, c, c_minus
         self.e_list = e_list
         self.mode, self.kill_at, self.inject, self.stall = mode, kill_at, inject, stall
@@ -174,6 +175,11 @@ def main():
     # killed while its full block waits behind the slow drain of the job before it (kill_at -4)
     jobs.append(Job(14, 2, 2, 6144, e_list=[2 * 4000], stall=1, table=2))
     jobs.append(Job(50, 2, 0, 40, e_list=[200], kill_at=-4, stall=1, table=2))
+    # PARITY_INJECT withdrawn before the job (withdraw 1), withdrawn and armed again (2), and
+    # armed part way through and withdrawn in the pause before the next write (3)
+    jobs.append(Job(51, 2, 0, 1056, e_list=[3000], withdraw=1, table=2))
+    jobs.append(Job(52, 2, 1, 1056, e_list=[3000], inject=1, withdraw=2, table=2))
+    jobs.append(Job(53, 4, 2, 1056, e_list=[4 * 800], withdraw=3, table=2))
 
     with open(out / "rrec_jobs.txt", "w") as fj, open(out / "rrec_llr.txt", "w") as fl, \
             open(out / "rrec_expect.txt", "w") as fe:
@@ -185,7 +191,7 @@ def main():
                 job.slot, job.qm, job.rv, job.c, job.c_minus, job.k_plus, job.k_minus,
                 idx_of_k(job.k_plus), idx_of_k(job.k_minus) if job.k_minus else 0,
                 job.e_small, job.e_large, job.n_small, total, job.kill_at, job.inject,
-                job.stall, job.table)) + "\n")
+                job.stall, job.table, job.withdraw)) + "\n")
             for r in range(job.c):
                 k = job.k_minus if r < job.c_minus else job.k_plus
                 e = job.e_list[r]

@@ -9,6 +9,10 @@ module tb_rrec;
   localparam int RERUN_BEAT = 50;
   localparam int LATE_KILL = 40;
   localparam int KILL_QUEUE = 16;
+  localparam int WITHDRAW_BEFORE = 1;
+  localparam int WITHDRAW_REARM = 2;
+  localparam int WITHDRAW_PART = 3;
+  localparam int WITHDRAW_GROUP = 5;
 
   `include "mh_tb_random.svh"
 
@@ -34,6 +38,9 @@ module tb_rrec;
   logic seg_legal;
   seg_t seg_rsp;
   logic parity_inject;
+  logic parity_clear;
+  logic dut_parity_inject;
+  logic dut_parity_clear;
   logic parity_injected;
   logic parity_err_valid;
   logic [SLOT_W-1:0] parity_err_slot;
@@ -70,8 +77,8 @@ module tb_rrec;
       .o_seg_rsp_valid   (seg_rsp_valid),
       .o_seg_legal       (seg_legal),
       .o_seg             (seg_rsp),
-      .i_parity_inject   (parity_inject),
-      .i_parity_clear    (1'b0),
+      .i_parity_inject   (dut_parity_inject),
+      .i_parity_clear    (dut_parity_clear),
       .o_parity_injected (parity_injected),
       .o_parity_err_valid(parity_err_valid),
       .o_parity_err_slot (parity_err_slot),
@@ -112,6 +119,7 @@ module tb_rrec;
   int job_inject[MAX_JOBS];
   int job_stall[MAX_JOBS];
   int job_table[MAX_JOBS];
+  int job_withdraw[MAX_JOBS];
   int rv_table[MAX_TABLES][4];
   int n_tables = 0;
   int cur_table = 0;
@@ -151,7 +159,24 @@ module tb_rrec;
     if (n_errors < 20) $display("error at cycle %0d: %s", cycle, msg);
   endtask
 
-  // every arm is used by exactly one later staging write, which the unit reports
+  // Register writes that the withdrawal cases place at a given cycle. Each withdraws the
+  // injection held, and arms a new one where asked, as mh_regs presents a PARITY_INJECT write.
+  int timed_write_at[2] = '{-1, -1};
+  bit timed_write_arm[2] = '{0, 0};
+  assign dut_parity_clear = parity_clear || cycle == timed_write_at[0] || cycle == timed_write_at[1];
+  assign dut_parity_inject = parity_inject || (cycle == timed_write_at[0] && timed_write_arm[0]) ||
+      (cycle == timed_write_at[1] && timed_write_arm[1]);
+
+  task automatic parity_write(input bit arm);
+    parity_clear  <= 1'b1;
+    parity_inject <= arm;
+    @(posedge i_clk);
+    parity_clear  <= 1'b0;
+    parity_inject <= 1'b0;
+  endtask
+
+  // every arm that is not withdrawn is used by exactly one later staging write, which the unit
+  // reports; a write in the cycle of the store keeps that store and then applies
   int n_injected = 0;
   bit inject_pending = 0;
   always @(posedge i_clk) begin
@@ -160,8 +185,8 @@ module tb_rrec;
       if (!inject_pending) error("injected write reported without a pending arm");
     end
     if (!i_rst_n) inject_pending <= 0;
-    else if (parity_inject) inject_pending <= 1;
-    else if (parity_injected) inject_pending <= 0;
+    else if (dut_parity_inject) inject_pending <= 1;
+    else if (parity_injected || dut_parity_clear) inject_pending <= 0;
   end
 
   // parity errors are answered with a kill, as the controller would; an error found by the
@@ -436,7 +461,7 @@ module tb_rrec;
     fd = $fopen("rrec_jobs.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         job_slot[n_jobs],
         job_qm[n_jobs],
         job_rv[n_jobs],
@@ -453,8 +478,9 @@ module tb_rrec;
         job_kill_at[n_jobs],
         job_inject[n_jobs],
         job_stall[n_jobs],
-        job_table[n_jobs]
-    ) == 17)
+        job_table[n_jobs],
+        job_withdraw[n_jobs]
+    ) == 18)
     n_jobs++;
     $fclose(fd);
     fd = $fopen("rrec_llr.txt", "r");
@@ -627,6 +653,210 @@ module tb_rrec;
     sweep_on = 0;
   endtask
 
+  // Withdrawal timed against the injected store. A job of one K = 40 block takes TIMED_GROUP
+  // groups, pauses, and then takes the armed group alone, TIMED_GAP cycles ahead of the next
+  // one. A first run without a withdrawal finds the store from the report of the injected
+  // write, counted from the cycle the armed group was taken.
+  localparam int TIMED_SLOT = 57;
+  localparam int TIMED_K = 40;
+  localparam int TIMED_E = 120;
+  localparam int TIMED_GROUP = 20;
+  localparam int TIMED_PAUSE = 24;
+  localparam int TIMED_ARM_LEAD = 6;
+  localparam int TIMED_GAP = 24;
+  localparam int TIMED_BOUND = 4000;
+  int jobs_taken = 0;
+  int llr_taken = 0;
+  int llr_taken_cycle = -1;
+  bit timed_on = 0;
+  int timed_reports[$];
+  int timed_error_slots[$];
+  int timed_lasts = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && be_job_valid && be_job_ready) jobs_taken <= jobs_taken + 1;
+    if (i_rst_n && llr_valid && llr_ready) begin
+      llr_taken <= llr_taken + 1;
+      llr_taken_cycle <= cycle;
+    end
+    if (i_rst_n && timed_on) begin
+      if (parity_injected) timed_reports.push_back(cycle);
+      if (parity_err_valid) timed_error_slots.push_back(int'(parity_err_slot));
+      if (stg_valid && stg_ready && stg.last && int'(stg_hdr.slot) == TIMED_SLOT)
+        timed_lasts <= timed_lasts + 1;
+    end
+  end
+
+  // The timed runs drive at the falling edge, where the cycle read is that of the next rising
+  // edge, and with blocking assignments, because nonblocking ones made there were lost in the
+  // simulator's timing mode.
+  task automatic timed_offer(input llr_grp_t g);
+    int target;
+    target = llr_taken + 1;
+    llr_valid = 1'b1;
+    llr = g;
+    do @(negedge i_clk); while (llr_taken != target);
+    llr_valid = 1'b0;
+  endtask
+
+  function automatic llr_grp_t timed_group(input int n);
+    llr_grp_t g;
+    g = '0;
+    g.slot = SLOT_W'(TIMED_SLOT);
+    g.count = 4'd2;
+    g.last_job = n + 2 == TIMED_E;
+    for (int i = 0; i < 2; i++) g.llr[i] = 6'(driver_random.range(0, 63));
+    return g;
+  endfunction
+
+  // One run. The arming write comes TIMED_ARM_LEAD cycles before the armed group is taken at
+  // cycle taken_at, and a second write, at taken_at + write_offset, withdraws or re-arms.
+  task automatic timed_run(input bit second_write, input int write_offset, input bit rearm,
+                           output int taken_at, output int reports[$], output int errors,
+                           output int lasts);
+    be_job_t job;
+    int target;
+    int n;
+    int next_at;
+    int start_lasts;
+    int start;
+    while (busy != '0) @(posedge i_clk);
+    @(negedge i_clk);
+    timed_reports.delete();
+    timed_error_slots.delete();
+    start_lasts = timed_lasts;
+    slot_inject[TIMED_SLOT] = 1;
+    slot_stall[TIMED_SLOT] = 0;
+    killed_slot[TIMED_SLOT] = 1'b1;
+    stall_mode = 0;
+    timed_on = 1;
+
+    job = '0;
+    job.slot = SLOT_W'(TIMED_SLOT);
+    job.modulation = MOD_QPSK;
+    job.harq_proc = PROC_W'(TIMED_SLOT);
+    job.seg.c = C_W'(1);
+    job.seg.k_plus = K_W'(TIMED_K);
+    job.seg.k_plus_idx = K_IDX_W'(0);
+    job.seg.e_small = G_W'(TIMED_E);
+    job.seg.e_large = G_W'(TIMED_E);
+    job.seg.n_small = C_W'(1);
+    target = jobs_taken + 1;
+    be_job_valid = 1'b1;
+    be_job = job;
+    do @(negedge i_clk); while (jobs_taken != target);
+    be_job_valid = 1'b0;
+
+    n = 0;
+    while (n < 2 * TIMED_GROUP) begin
+      timed_offer(timed_group(n));
+      n += 2;
+    end
+
+    // the armed group alone
+    taken_at = cycle + TIMED_PAUSE;
+    timed_write_at[0] = taken_at - TIMED_ARM_LEAD;
+    timed_write_arm[0] = 1'b1;
+    timed_write_at[1] = second_write ? taken_at + write_offset : -1;
+    timed_write_arm[1] = rearm;
+    while (cycle != taken_at) @(negedge i_clk);
+    timed_offer(timed_group(n));
+    n += 2;
+    if (llr_taken_cycle != taken_at)
+      error($sformatf("timed run: armed group offered for cycle %0d, taken at %0d", taken_at,
+                      llr_taken_cycle));
+
+    // the next group, then the rest back to back
+    next_at = taken_at + TIMED_GAP;
+    while (cycle != next_at) @(negedge i_clk);
+    while (n < TIMED_E && timed_error_slots.size() == 0) begin
+      timed_offer(timed_group(n));
+      if (n == 2 * TIMED_GROUP + 2 && llr_taken_cycle != next_at)
+        error($sformatf("timed run: group after the armed one offered for cycle %0d, taken at %0d",
+                        next_at, llr_taken_cycle));
+      n += 2;
+    end
+
+    // the block leaves, or its error is answered with a kill
+    start = cycle;
+    @(negedge i_clk);
+    while (busy[TIMED_SLOT] && cycle - start < TIMED_BOUND) @(negedge i_clk);
+    if (busy[TIMED_SLOT]) error($sformatf("timed run: slot busy %0d cycles after its last group",
+                                          TIMED_BOUND));
+    repeat (8) @(negedge i_clk);
+    timed_on = 0;
+    timed_write_at[0] = -1;
+    timed_write_at[1] = -1;
+    if (inject_pending) error("timed run: an arm is still pending at the end");
+    reports = timed_reports;
+    errors = 0;
+    foreach (timed_error_slots[i]) begin
+      if (timed_error_slots[i] == TIMED_SLOT) errors++;
+      else error($sformatf("timed run: parity error on slot %0d", timed_error_slots[i]));
+    end
+    lasts = timed_lasts - start_lasts;
+  endtask
+
+  // reports and outcome of one run against those that the specification gives
+  task automatic timed_expect(input string name, input int taken_at, input int reports[$],
+                              input int errors, input int lasts, input int want[$]);
+    string seen;
+    bit same;
+    seen = "";
+    foreach (reports[i]) seen = {seen, $sformatf(" %0d", reports[i] - taken_at)};
+    same = reports.size() == want.size();
+    if (same) foreach (want[i]) if (reports[i] - taken_at != want[i]) same = 0;
+    $display("timed %s: injected writes reported at%s, parity errors %0d, blocks out %0d", name,
+             reports.size() != 0 ? seen : " none", errors, lasts);
+    if (!same) error($sformatf("timed %s: injected writes reported at%s, expected %p", name, seen, want));
+    if (want.size() == 0 && (errors != 0 || lasts != 1))
+      error($sformatf("timed %s: clean block expected, parity errors %0d, blocks out %0d", name,
+                      errors, lasts));
+    if (want.size() != 0 && (errors != 1 || lasts != 0))
+      error($sformatf("timed %s: one parity error expected, seen %0d, blocks out %0d", name,
+                      errors, lasts));
+  endtask
+
+  task automatic withdrawal_timing();
+    int taken_at;
+    int reports[$];
+    int errors;
+    int lasts;
+    int store;
+    int want[$];
+
+    // store cycle, counted from the armed group
+    timed_run(0, 0, 0, taken_at, reports, errors, lasts);
+    if (reports.size() != 1 || errors != 1) begin
+      error($sformatf("timed: calibration run gave %0d reports and %0d parity errors",
+                      reports.size(), errors));
+      return;
+    end
+    store = reports[0] - taken_at;
+    $display("timed: injected store %0d cycles after the armed group was taken", store);
+    if (store < 0 || store + 2 >= TIMED_GAP || store - 2 <= -TIMED_ARM_LEAD) begin
+      error($sformatf("timed: store at %0d cannot be swept", store));
+      return;
+    end
+
+    // a withdrawal before the store leaves it clean, one in the store cycle or after it does not
+    for (int offset = -2; offset <= 1; offset++) begin
+      timed_run(1, store + offset, 0, taken_at, reports, errors, lasts);
+      want.delete();
+      if (offset >= 0) want.push_back(store);
+      timed_expect($sformatf("withdrawal at store %s%0d", offset < 0 ? "-" : "+",
+                             offset < 0 ? -offset : offset), taken_at, reports, errors, lasts, want);
+    end
+
+    // a write that re-arms in the store cycle arms the next write, one before it the store itself
+    timed_run(1, store, 1, taken_at, reports, errors, lasts);
+    want = '{store, TIMED_GAP + store};
+    timed_expect("re-arm at store +0", taken_at, reports, errors, lasts, want);
+    timed_run(1, store - 1, 1, taken_at, reports, errors, lasts);
+    want = '{store};
+    timed_expect("re-arm at store -1", taken_at, reports, errors, lasts, want);
+  endtask
+
   // drivers
   initial begin
     int pos;
@@ -639,6 +869,7 @@ module tb_rrec;
     llr_valid = 1'b0;
     llr = '0;
     parity_inject = 1'b0;
+    parity_clear = 1'b0;
     kill_req = 1'b0;
     kill_req_slot = '0;
     repeat (5) @(posedge i_clk);
@@ -673,15 +904,23 @@ module tb_rrec;
         killed_slot[job_slot[j]] = 1'b1;
         other_kill_job = j;
       end
-      if (job_inject[j] != 0) begin
+      if (job_inject[j] != 0 || job_withdraw[j] == WITHDRAW_BEFORE) begin
         // wait for the previous jobs to leave, so the flipped write belongs to this job
         while (busy != '0) @(posedge i_clk);
-        if (job_inject[j] == 1) begin
+        if (job_withdraw[j] == WITHDRAW_BEFORE || job_withdraw[j] == WITHDRAW_REARM) begin
+          parity_write(1'b1);
+          repeat (4) @(posedge i_clk);
+          parity_write(1'b0);
+          repeat (4) @(posedge i_clk);
+        end
+        if (job_withdraw[j] == WITHDRAW_REARM) begin
+          parity_write(1'b1);
+        end else if (job_inject[j] == 1) begin
           parity_inject <= 1'b1;
           @(posedge i_clk);
           parity_inject <= 1'b0;
         end
-        killed_slot[job_slot[j]] = 1'b1;
+        if (job_inject[j] != 0) killed_slot[job_slot[j]] = 1'b1;
       end
       if (job_table[j] != cur_table) begin
         // the table is static configuration, so change it only with the unit empty
@@ -739,6 +978,14 @@ module tb_rrec;
           @(posedge i_clk);
           parity_inject <= 1'b0;
         end
+        // arm part way through and withdraw before the next write
+        if (job_withdraw[j] == WITHDRAW_PART && n == WITHDRAW_GROUP * job_qm[j]) begin
+          llr_valid <= 1'b0;
+          repeat (16) @(posedge i_clk);
+          parity_write(1'b1);
+          repeat (4) @(posedge i_clk);
+          parity_write(1'b0);
+        end
       end
       llr_valid <= 1'b0;
       if (job_kill_at[j] == -4) begin
@@ -768,6 +1015,7 @@ module tb_rrec;
     if (n_injected != n) error($sformatf("%0d injected writes reported, expected %0d", n_injected, n));
     if (inject_pending) error("an arm is still pending at the end");
     sweep_coincidence();
+    withdrawal_timing();
     if (n_poison_ready_high == 0) error("no parity error found by the drain with the output ready");
     if (other_kill_job >= 0 && !other_kill_done)
       error("no kill went out in the cycle of a drain parity error");
