@@ -710,10 +710,11 @@ module tb_rrec;
   endfunction
 
   // One run. The arming write comes TIMED_ARM_LEAD cycles before the armed group is taken at
-  // cycle taken_at, and a second write, at taken_at + write_offset, withdraws or re-arms.
+  // cycle taken_at, and a second write, at taken_at + write_offset, withdraws or re-arms. The
+  // next group is taken gap cycles after the armed one.
   task automatic timed_run(input bit second_write, input int write_offset, input bit rearm,
-                           output int taken_at, output int reports[$], output int errors,
-                           output int lasts);
+                           input int gap, output int taken_at, output int reports[$],
+                           output int errors, output int lasts);
     be_job_t job;
     int target;
     int n;
@@ -767,7 +768,7 @@ module tb_rrec;
                       llr_taken_cycle));
 
     // the next group, then the rest back to back
-    next_at = taken_at + TIMED_GAP;
+    next_at = taken_at + gap;
     while (cycle != next_at) @(negedge i_clk);
     while (n < TIMED_E && timed_error_slots.size() == 0) begin
       timed_offer(timed_group(n));
@@ -826,7 +827,7 @@ module tb_rrec;
     int want[$];
 
     // store cycle, counted from the armed group
-    timed_run(0, 0, 0, taken_at, reports, errors, lasts);
+    timed_run(0, 0, 0, TIMED_GAP, taken_at, reports, errors, lasts);
     if (reports.size() != 1 || errors != 1) begin
       error($sformatf("timed: calibration run gave %0d reports and %0d parity errors",
                       reports.size(), errors));
@@ -841,18 +842,22 @@ module tb_rrec;
 
     // a withdrawal before the store leaves it clean, one in the store cycle or after it does not
     for (int offset = -2; offset <= 1; offset++) begin
-      timed_run(1, store + offset, 0, taken_at, reports, errors, lasts);
+      timed_run(1, store + offset, 0, TIMED_GAP, taken_at, reports, errors, lasts);
       want.delete();
       if (offset >= 0) want.push_back(store);
       timed_expect($sformatf("withdrawal at store %s%0d", offset < 0 ? "-" : "+",
                              offset < 0 ? -offset : offset), taken_at, reports, errors, lasts, want);
     end
 
-    // a write that re-arms in the store cycle arms the next write, one before it the store itself
-    timed_run(1, store, 1, taken_at, reports, errors, lasts);
+    // A write that re-arms in the store cycle arms the next write, also when the next group
+    // follows at once, and one before the store arms the store itself.
+    timed_run(1, store, 1, TIMED_GAP, taken_at, reports, errors, lasts);
     want = '{store, TIMED_GAP + store};
     timed_expect("re-arm at store +0", taken_at, reports, errors, lasts, want);
-    timed_run(1, store - 1, 1, taken_at, reports, errors, lasts);
+    timed_run(1, store, 1, 1, taken_at, reports, errors, lasts);
+    want = '{store, 1 + store};
+    timed_expect("re-arm at store +0, next group at once", taken_at, reports, errors, lasts, want);
+    timed_run(1, store - 1, 1, TIMED_GAP, taken_at, reports, errors, lasts);
     want = '{store};
     timed_expect("re-arm at store -1", taken_at, reports, errors, lasts, want);
   endtask
