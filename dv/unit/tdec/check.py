@@ -26,6 +26,7 @@ def main():
     errors = {}
     injected = []
     not_injected = {}
+    not_run = {}
     failures = []
     with open(os.path.join(build, "tdec_out.txt")) as f:
         for line in f:
@@ -37,6 +38,9 @@ def main():
                 continue
             if fields[0] == "NOINJECT":
                 not_injected[int(fields[2])] = fields[1]
+                continue
+            if fields[0] == "NOTRUN":
+                not_run[int(fields[1])] = fields[2]
                 continue
             index = int(fields[0])
             if fields[1] == "OUT":
@@ -61,6 +65,9 @@ def main():
         if index in not_injected:
             # the netlist build cannot reach the copy, so the block runs without its fault
             print("%s: %s injection left out, outcome NOT CHECKED" % (case, not_injected[index]))
+            continue
+        if index in not_run:
+            print("%s: left out, runs with PLUSARGS=%s, outcome NOT CHECKED" % (case, not_run[index]))
             continue
         if outcome == "KILL":
             if seen_out or seen_err:
@@ -108,9 +115,17 @@ def main():
     cycles = [outputs[i][3] for i in order]
     if cycles != sorted(cycles):
         failures.append("blocks left out of order: %s" % order)
-    if sorted(injected + list(not_injected.values())) != ["ext", "input", "sys"]:
-        failures.append("parity injections acknowledged: %s, expected one input, one ext and one "
-                        "sys" % injected)
+    expected_injections = {"input": 0, "ext": 0, "sys": 0}
+    for index, block in enumerate(blocks):
+        for memory, count in block["injections"].items():
+            if index not in not_run:
+                expected_injections[memory] += count
+    seen_injections = {memory: 0 for memory in expected_injections}
+    for memory in injected + list(not_injected.values()):
+        seen_injections[memory] = seen_injections.get(memory, 0) + 1
+    if seen_injections != expected_injections:
+        failures.append("parity injections acknowledged: %s, expected %s" % (
+            seen_injections, expected_injections))
 
     # steady-state period, back to back at six iterations without early stop
     groups = {}

@@ -20,14 +20,21 @@ CAP = 6
 SCALE = 6
 WATCHDOG = 0xFFFFF
 EVENTS = ["none", "parity_input", "parity_ext", "timeout", "kill", "kill_load", "kill_wait",
-          "restart", "parity_sys", "kill_last", "slow_out", "kill_tail"]
+          "restart", "parity_sys", "kill_last", "slow_out", "kill_tail", "withdraw_input",
+          "rearm_input", "withdraw_ext", "rearm_ext", "store_input", "timed_input",
+          "timed_rearm_input", "store_ext", "timed_ext", "timed_rearm_ext", "timed_next_input"]
 KILL_TIMEOUT = 2
 KILL_PARITY = 3
 ERROR_REASON = {"parity_input": KILL_PARITY, "parity_ext": KILL_PARITY, "parity_sys": KILL_PARITY,
-                "timeout": KILL_TIMEOUT}
+                "timeout": KILL_TIMEOUT, "rearm_input": KILL_PARITY, "rearm_ext": KILL_PARITY,
+                "store_input": KILL_PARITY, "store_ext": KILL_PARITY,
+                "timed_rearm_input": KILL_PARITY, "timed_rearm_ext": KILL_PARITY,
+                "timed_next_input": KILL_PARITY}
 KILLED = ("kill", "kill_load", "kill_wait", "kill_last", "kill_tail")
 # events that need the decoder idle when the block arrives
-ALONE = ("parity_ext", "kill", "timeout", "kill_last")
+ALONE = ("parity_ext", "kill", "timeout", "kill_last", "withdraw_ext", "rearm_ext", "store_input",
+         "timed_input", "timed_rearm_input", "store_ext", "timed_ext", "timed_rearm_ext",
+         "timed_next_input")
 TABLE_6144 = [(263, 480), (385, 384)]
 HIGH = 2.0
 N_JOB_SLOTS = 64
@@ -54,7 +61,7 @@ def codeword(k, c, filler, table, rng):
 
 def make(name, k, es_n0_db, seed, c=1, cb=0, filler=0, early=1, cap=CAP, scale=SCALE,
          watchdog=WATCHDOG, event="none", table=None, kind="codeword", full_rate=0,
-         kill_delay=0, group="", same_slot=0, barrier=0):
+         kill_delay=0, group="", same_slot=0, barrier=0, timing=0):
     rng = np.random.default_rng([k, seed])
     table = tuple(tables.qpp_params(k)) if table is None else tuple(table)
     bits, streams = codeword(k, c, filler, table, rng)
@@ -73,7 +80,7 @@ def make(name, k, es_n0_db, seed, c=1, cb=0, filler=0, early=1, cap=CAP, scale=S
         "filler": filler, "early": early, "cap": cap, "scale": scale, "watchdog": watchdog,
         "event": event, "f1": table[0], "f2": table[1], "kind": kind, "es_n0_db": es_n0_db,
         "seed": seed, "full_rate": full_rate, "kill_delay": kill_delay, "group": group,
-        "same_slot": same_slot, "wait": barrier,
+        "same_slot": same_slot, "wait": barrier, "timing": timing,
         "bits": bits, "llr": llr,
     }
 
@@ -182,6 +189,28 @@ def error_path_blocks(add, sys_k, long_k, long_es_n0):
     # the rest of a killed block still offered after its kill, then a new job in that slot
     add(make("kill_tail", 1008, HIGH, 89, event="kill_tail"))
     add(make("after_kill_tail", 528, HIGH, 90, same_slot=1))
+    # PARITY_INJECT withdrawn before the first write, withdrawn and armed again, and a
+    # withdrawal or a write that re-arms placed around the injected store, which the store_
+    # block of each memory finds; the re-arm of the extrinsic memory runs only with
+    # +ext_rearm_near_store (known issue)
+    add(make("withdraw_input", 40, HIGH, 400, filler=8, early=0, event="withdraw_input"))
+    add(make("rearm_input", 40, HIGH, 401, early=0, event="rearm_input"))
+    add(make("withdraw_ext", 40, HIGH, 402, early=0, event="withdraw_ext"))
+    add(make("rearm_ext", 40, HIGH, 403, early=0, event="rearm_ext"))
+    seed = 404
+    for memory in ("input", "ext"):
+        add(make("store_" + memory, 40, HIGH, seed, early=0, event="store_" + memory))
+        seed += 1
+        for event, timings in (("timed_", (-2, -1, 0, 1)), ("timed_rearm_", (-1, 0))):
+            for timing in timings:
+                add(make("%s%s_%d" % (event, memory, timing), 40, HIGH, seed, early=0,
+                         event=event + memory, timing=timing))
+                seed += 1
+        if memory == "input":
+            # the second beat right behind the first, so the re-armed write is the next cycle's
+            add(make("timed_next_input_0", 40, HIGH, seed, early=0, event="timed_next_input"))
+            seed += 1
+    add(make("after_timed", 528, HIGH, seed))
 
 
 # a restarted block first receives part of another codeword
@@ -208,8 +237,9 @@ def expect(blocks, engines):
         if block["event"] in KILLED:
             block["outcome"] = "KILL"
             continue
-        if block["event"] in ERROR_REASON:
-            block["outcome"] = "ERR %d" % ERROR_REASON[block["event"]]
+        if block["event"] in ERROR_REASON or (block["event"].startswith("timed_")
+                                               and block["timing"] >= 0):
+            block["outcome"] = "ERR %d" % ERROR_REASON.get(block["event"], KILL_PARITY)
             continue
         llr = block["llr"]
         result = tdec_fixed.decode(llr[0][None], llr[1][None], llr[2][None], block["f1"],
@@ -222,6 +252,20 @@ def expect(blocks, engines):
         block["halves"] = int(result.halves[0])
         block["crc_ok"] = int(result.crc_ok[0])
         block["all_zero"] = int(result.all_zero[0])
+
+
+def injections(block):
+    """Injected writes that the block's memory reports, by the rules of PARITY_INJECT."""
+    event = block["event"]
+    memory = event.rsplit("_", 1)[-1]
+    if event in ("parity_input", "parity_ext", "parity_sys", "rearm_input", "rearm_ext",
+                 "store_input", "store_ext"):
+        return {memory: 1}
+    if event.startswith(("timed_rearm_", "timed_next_")):
+        return {memory: 2 if block["timing"] == 0 else 1}
+    if event.startswith("timed_"):
+        return {memory: 1 if block["timing"] >= 0 else 0}
+    return {}
 
 
 def hex_words(bits):
@@ -243,10 +287,11 @@ def write(out_dir, blocks, engines):
         for index, b in enumerate(blocks):
             restart_beat, with_beat = FIRST_PASS.get(b["name"], (0, 0))
             slot = slot if b["same_slot"] else index % N_JOB_SLOTS
-            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+            f.write("%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 b["k"], b["k_idx"], b["c"], b["cb"], b["filler"], b["early"], b["cap"],
                 b["scale"], b["watchdog"], EVENTS.index(b["event"]), b["f1"], b["f2"],
-                b["barrier"], b["full_rate"], b["kill_delay"], restart_beat, with_beat, slot))
+                b["barrier"], b["full_rate"], b["kill_delay"], restart_beat, with_beat, slot,
+                b["timing"]))
             for step in range(b["k"] + 4):
                 f.write("%d %d %d\n" % tuple(int(b["llr"][d][step]) & 0x3F for d in range(3)))
             if b["name"] in FIRST_PASS:
@@ -270,6 +315,7 @@ def write(out_dir, blocks, engines):
             "sent_errors": int((b["hard"] != b["bits"]).sum()) if "hard" in b else None,
             "iterations": b.get("iterations"), "halves": b.get("halves"),
             "crc_ok": b.get("crc_ok"), "all_zero": b.get("all_zero"),
+            "injections": injections(b),
         } for b in blocks], f)
     decoded = [b for b in blocks if b["outcome"] == "OUT"]
     print("gen.py: %d blocks at %d engines (%d decoded, %d passing the crc, iterations %s), "

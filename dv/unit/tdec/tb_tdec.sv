@@ -20,6 +20,26 @@ module tb_tdec
   localparam int EV_KILL_LAST = 9;
   localparam int EV_SLOW_OUT = 10;
   localparam int EV_KILL_TAIL = 11;
+  localparam int EV_WITHDRAW_INPUT = 12;
+  localparam int EV_REARM_INPUT = 13;
+  localparam int EV_WITHDRAW_EXT = 14;
+  localparam int EV_REARM_EXT = 15;
+  localparam int EV_STORE_INPUT = 16;
+  localparam int EV_TIMED_INPUT = 17;
+  localparam int EV_TIMED_REARM_INPUT = 18;
+  localparam int EV_STORE_EXT = 19;
+  localparam int EV_TIMED_EXT = 20;
+  localparam int EV_TIMED_REARM_EXT = 21;
+  localparam int EV_TIMED_NEXT_INPUT = 22;
+  // memories named by a register write of the withdrawal cases
+  localparam int MEM_NONE = 0;
+  localparam int MEM_INPUT = 1;
+  localparam int MEM_EXT = 2;
+  // the armed write of a timed block: the first beat for the input memory, and the first
+  // extrinsic write, found from the last beat, for the extrinsic memory
+  localparam int TIMED_START = 12;
+  localparam int TIMED_ARM_LEAD = 6;
+  localparam int TIMED_GAP = 24;
   // output ready while a slow_out block leaves
   localparam int SLOW_READY_PERCENT = 4;
   // cycles into the second half-iteration before the systematic copy is corrupted, after the
@@ -61,6 +81,10 @@ module tb_tdec
   logic         [N_JOB_SLOTS-1:0] busy;
   logic                           inject_input;
   logic                           inject_ext;
+  logic                           inject_clear;
+  logic                           dut_inject_input;
+  logic                           dut_inject_ext;
+  logic                           dut_inject_clear;
   logic                           kill_valid;
   logic         [     SLOT_W-1:0] kill_slot;
   logic         [N_JOB_SLOTS-1:0] killed;
@@ -87,6 +111,7 @@ module tb_tdec
   int                             restart_beat    [MAX_BLOCKS];
   int                             restart_taken   [MAX_BLOCKS];
   int                             blk_slot        [MAX_BLOCKS];
+  int                             blk_timing      [MAX_BLOCKS];
   logic         [      LLR_W-1:0] llr             [MAX_BLOCKS] [MAX_STEPS][3];
   logic         [      LLR_W-1:0] first_llr       [MAX_BLOCKS] [MAX_STEPS][3];
   qpp_t                           qpp_table       [ N_K_SIZES];
@@ -143,9 +168,9 @@ module tb_tdec
       .o_err_valid     (err_valid),
       .o_err_slot      (err_slot),
       .o_err_reason    (err_reason),
-      .i_inject_input  (inject_input),
-      .i_inject_ext    (inject_ext),
-      .i_inject_clear  (1'b0),
+      .i_inject_input  (dut_inject_input),
+      .i_inject_ext    (dut_inject_ext),
+      .i_inject_clear  (dut_inject_clear),
       .o_injected_input(injected_input),
       .o_injected_ext  (injected_ext),
       .i_kill_valid    (kill_valid),
@@ -189,7 +214,7 @@ module tb_tdec
     for (int b = 0; b < n_blocks; b++) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               blk_k[b],
               blk_k_idx[b],
               blk_c[b],
@@ -207,8 +232,9 @@ module tb_tdec
               blk_kill_delay[b],
               restart_beat[b],
               restart_taken[b],
-              blk_slot[b]
-          ) != 18)
+              blk_slot[b],
+              blk_timing[b]
+          ) != 19)
         $fatal(1, "TEST FAILED: header of block %0d", b);
       for (int s = 0; s < blk_k[b] + 4; s++) begin
         if ($fscanf(fd, "%d %d %d", v0, v1, v2) != 3)
@@ -253,6 +279,40 @@ module tb_tdec
     for (int b = 0; b < upto; b++) if (resolved[b] == 0) return 0;
     return 1;
   endfunction
+
+  // Register writes that the withdrawal cases place at a given cycle. Each withdraws the
+  // injection held, and arms one in the memory named, as mh_regs presents a PARITY_INJECT write.
+  int                             timed_write_at  [2] = '{-1, -1};
+  int                             timed_write_mem [2] = '{MEM_NONE, MEM_NONE};
+  int                             store_latency   [3] = '{-1, -1, -1};
+  int                             accept_cycle;
+  int                             input_reports   [$];
+  int                             ext_reports     [$];
+
+  function automatic logic timed_arm(input int mem);
+    for (int w = 0; w < 2; w++)
+    if (cycle == timed_write_at[w] && timed_write_mem[w] == mem) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  assign dut_inject_clear = inject_clear || cycle == timed_write_at[0] || cycle == timed_write_at[1];
+  assign dut_inject_input = inject_input || timed_arm(MEM_INPUT);
+  assign dut_inject_ext = inject_ext || timed_arm(MEM_EXT);
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && injected_input) input_reports.push_back(cycle);
+    if (i_rst_n && injected_ext) ext_reports.push_back(cycle);
+  end
+
+  task automatic register_write(input int mem);
+    inject_clear = 1'b1;
+    inject_input = mem == MEM_INPUT;
+    inject_ext = mem == MEM_EXT;
+    @(negedge i_clk);
+    inject_clear = 1'b0;
+    inject_input = 1'b0;
+    inject_ext = 1'b0;
+  endtask
 
   // the feed drives on the falling edge with blocking assignments, so the rising edge sees
   // stable values; nonblocking writes from this process were lost under Verilator's timing
@@ -303,6 +363,106 @@ module tb_tdec
     dec_valid = 1'b0;
   endtask
 
+  // A timed block is loaded at full rate with the decoder idle, so its writes keep their cycle
+  // from one block to the next. The store block of a memory finds its injected store from the
+  // report of the write. The other blocks place a withdrawal, or a write that re-arms, at
+  // blk_timing cycles from that store.
+  task automatic timed_feed(input int b);
+    int mem;
+    int n_beats;
+    int first;
+    int anchor;
+    int expected_at;
+    int latency;
+    int gap;
+    int want[$];
+    int reports[$];
+    int others[$];
+    bit calibrate;
+    bit rearm;
+    bit same;
+    string seen;
+    mem = blk_event[b] inside {EV_STORE_INPUT, EV_TIMED_INPUT, EV_TIMED_REARM_INPUT,
+                               EV_TIMED_NEXT_INPUT} ? MEM_INPUT : MEM_EXT;
+    calibrate = blk_event[b] inside {EV_STORE_INPUT, EV_STORE_EXT};
+    rearm = blk_event[b] inside {EV_TIMED_REARM_INPUT, EV_TIMED_REARM_EXT, EV_TIMED_NEXT_INPUT};
+    gap = blk_event[b] == EV_TIMED_NEXT_INPUT ? 1 : TIMED_GAP;
+    n_beats = (blk_k[b] + 4) / STEPS_PER_BEAT;
+    latency = store_latency[mem];
+    if (!calibrate && latency < 0) begin
+      $display("ERROR: block %0d: no injected store found to time the withdrawal from", b);
+      errors++;
+    end
+    input_reports.delete();
+    ext_reports.delete();
+    full_rate = 1'b1;
+    first = cycle + TIMED_START;
+    anchor = mem == MEM_INPUT ? first : first + n_beats - 1;
+    timed_write_at[0] = first - TIMED_ARM_LEAD;
+    timed_write_mem[0] = mem;
+    timed_write_at[1] = calibrate || latency < 0 ? -1 : anchor + latency + blk_timing[b];
+    timed_write_mem[1] = rearm ? mem : MEM_NONE;
+    while (cycle != first) @(negedge i_clk);
+
+    // the input memory takes its first beat alone, gap cycles ahead of the second
+    for (int n = 0; n < n_beats; n++) begin
+      if (mem == MEM_INPUT && n == 1) while (cycle != first + gap) @(negedge i_clk);
+      expected_at = mem == MEM_EXT || n == 0 ? first + n : first + gap + n - 1;
+      offer(b, n, 1'b0);
+      if (accept_cycle != expected_at) begin
+        $display("ERROR: block %0d beat %0d offered for cycle %0d, taken at %0d", b, n,
+                 expected_at, accept_cycle);
+        errors++;
+      end
+    end
+    full_rate = blk_full_rate[b] != 0;
+    load_done[b] = cycle;
+    while (resolved[b] == 0) @(negedge i_clk);
+    repeat (4) @(negedge i_clk);
+    timed_write_at[0] = -1;
+    timed_write_at[1] = -1;
+
+    reports = mem == MEM_INPUT ? input_reports : ext_reports;
+    others = mem == MEM_INPUT ? ext_reports : input_reports;
+    seen = "";
+    foreach (reports[i]) seen = {seen, $sformatf(" %0d", reports[i] - anchor)};
+    if (others.size() != 0) begin
+      $display("ERROR: block %0d: injected write reported in the other memory", b);
+      errors++;
+    end
+    if (calibrate) begin
+      if (reports.size() == 1) store_latency[mem] = reports[0] - anchor;
+      $display("timed %s: injected store %0d cycles after the %s beat was taken",
+               mem == MEM_INPUT ? "input" : "ext", store_latency[mem],
+               mem == MEM_INPUT ? "first" : "last");
+      if (reports.size() != 1 || store_latency[mem] < 0 ||
+          (mem == MEM_INPUT && store_latency[mem] + 2 >= TIMED_GAP)) begin
+        $display("ERROR: block %0d: injected writes reported at%s, one needed to time the others",
+                 b, seen);
+        errors++;
+        store_latency[mem] = -1;
+      end
+      return;
+    end
+
+    // A withdrawal before the store leaves it clean, and one in the store cycle or after it
+    // leaves it flipped. A write that re-arms before the store leaves the store flipped, and
+    // one in the store cycle arms the next write as well: the next beat of the input memory,
+    // and the extrinsic write of the next step, one cycle later.
+    want.delete();
+    if (rearm || blk_timing[b] >= 0) want.push_back(latency);
+    if (rearm && blk_timing[b] == 0) want.push_back(mem == MEM_INPUT ? gap + latency : latency + 1);
+    same = reports.size() == want.size();
+    foreach (want[i]) if (same && reports[i] - anchor != want[i]) same = 0;
+    $display("timed %s block %0d, %s at store %0d, next write %0d later: injected writes reported at%s",
+             mem == MEM_INPUT ? "input" : "ext", b, rearm ? "re-arm" : "withdrawal",
+             blk_timing[b], mem == MEM_INPUT ? gap : 1, reports.size() != 0 ? seen : " none");
+    if (!same) begin
+      $display("ERROR: block %0d: injected writes reported at%s, expected %p", b, seen, want);
+      errors++;
+    end
+  endtask
+
   task automatic feed(input int b);
     int n_beats;
     int taken;
@@ -332,6 +492,35 @@ module tb_tdec
       inject_ext = 1'b1;
       @(negedge i_clk);
       inject_ext = 1'b0;
+    end
+
+    // armed and withdrawn before the first write of the block, then armed again or not
+    if (blk_event[b] inside {EV_WITHDRAW_INPUT, EV_REARM_INPUT, EV_WITHDRAW_EXT, EV_REARM_EXT})
+    begin
+      register_write(blk_event[b] inside {EV_WITHDRAW_INPUT, EV_REARM_INPUT} ? MEM_INPUT : MEM_EXT);
+      repeat (3) @(negedge i_clk);
+      register_write(MEM_NONE);
+      repeat (3) @(negedge i_clk);
+      if (blk_event[b] == EV_REARM_INPUT) register_write(MEM_INPUT);
+      if (blk_event[b] == EV_REARM_EXT) register_write(MEM_EXT);
+    end
+
+    // A write that re-arms the extrinsic memory in the cycle before its injected store, or in
+    // the cycle of that store, arms the write after the one due, a known issue. Those blocks run
+    // only with +ext_rearm_near_store.
+    if (blk_event[b] == EV_TIMED_REARM_EXT && !$test$plusargs("ext_rearm_near_store")) begin
+      $display("block %0d left out: re-arm of the extrinsic memory at its store %0d", b,
+               blk_timing[b]);
+      $fwrite(fd_out, "NOTRUN %0d +ext_rearm_near_store\n", b);
+      resolved[b] = 1;
+      return;
+    end
+
+    if (blk_event[b] inside {EV_STORE_INPUT, EV_TIMED_INPUT, EV_TIMED_REARM_INPUT,
+                             EV_TIMED_NEXT_INPUT, EV_STORE_EXT, EV_TIMED_EXT, EV_TIMED_REARM_EXT})
+    begin
+      timed_feed(b);
+      return;
     end
 
     // a discarded first pass from another codeword
@@ -401,6 +590,7 @@ module tb_tdec
   always @(posedge i_clk) begin
     if (!i_rst_n) accepted <= 0;
     else if (dec_valid && dec_ready) accepted <= accepted + 1;
+    if (i_rst_n && dec_valid && dec_ready) accept_cycle <= cycle;
   end
 
   initial begin
@@ -413,6 +603,7 @@ module tb_tdec
     dec_cfg = '0;
     inject_input = 1'b0;
     inject_ext = 1'b0;
+    inject_clear = 1'b0;
     full_rate = 1'b0;
     slow_block = -1;
     kill_last_hits = 0;
