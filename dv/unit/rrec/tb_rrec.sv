@@ -802,14 +802,19 @@ module tb_rrec;
   task automatic timed_expect(input string name, input int taken_at, input int reports[$],
                               input int errors, input int lasts, input int want[$]);
     string seen;
+    string expected;
     bit same;
     seen = "";
     foreach (reports[i]) seen = {seen, $sformatf(" %0d", reports[i] - taken_at)};
+    expected = "";
+    foreach (want[i]) expected = {expected, $sformatf(" %0d", want[i])};
     same = reports.size() == want.size();
     if (same) foreach (want[i]) if (reports[i] - taken_at != want[i]) same = 0;
     $display("timed %s: injected writes reported at%s, parity errors %0d, blocks out %0d", name,
              reports.size() != 0 ? seen : " none", errors, lasts);
-    if (!same) error($sformatf("timed %s: injected writes reported at%s, expected %p", name, seen, want));
+    if (!same)
+      error($sformatf("timed %s: injected writes reported at%s, expected at%s", name,
+                      reports.size() != 0 ? seen : " none", want.size() != 0 ? expected : " none"));
     if (want.size() == 0 && (errors != 0 || lasts != 1))
       error($sformatf("timed %s: clean block expected, parity errors %0d, blocks out %0d", name,
                       errors, lasts));

@@ -458,7 +458,11 @@ module tb_tdec
              mem == MEM_INPUT ? "input" : "ext", b, rearm ? "re-arm" : "withdrawal",
              blk_timing[b], mem == MEM_INPUT ? gap : 1, reports.size() != 0 ? seen : " none");
     if (!same) begin
-      $display("ERROR: block %0d: injected writes reported at%s, expected %p", b, seen, want);
+      string expected;
+      expected = "";
+      foreach (want[i]) expected = {expected, $sformatf(" %0d", want[i])};
+      $display("ERROR: block %0d: injected writes reported at%s, expected at%s", b,
+               reports.size() != 0 ? seen : " none", want.size() != 0 ? expected : " none");
       errors++;
     end
   endtask
