@@ -1010,23 +1010,29 @@ module mh_ctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bld_free |-> !sva_hold_r[bld_free_slot]);
 
   // cycles of each stage of an ended job that mh_ctl spends itself: late without a kill request,
-  // kill requested, in the completion builder, ended and not yet taken by the builder; waits on
-  // the units, the process table and a full completion queue are not counted
+  // kill requested, in the completion builder, ended and not yet taken by the builder, waiting
+  // without a kill request for a subframe that has left the re store; waits on the units, the
+  // process table and a full completion queue are not counted
   logic [N-1:0][TIME_W-1:0] sva_deadline_r;
-  logic [N-1:0][3:0] sva_stage;
-  logic [N-1:0][3:0][9:0] sva_stage_age_r;
+  logic [N-1:0][4:0] sva_stage;
+  logic [N-1:0][4:0][9:0] sva_stage_age_r;
   logic [N-1:0][9:0] sva_kill_hold_r;
   logic sva_build_wait;
 
   always_comb begin
     for (int s = 0; s < N; s++) begin
       logic [TIME_W-1:0] past;
+      logic [  SF_W-1:0] behind;
       past = i_time - sva_deadline_r[s];
       sva_stage[s][0] = occ_r[s] && (past != '0) && !past[TIME_W-1] && !pend_r[s] && !killed_r[s]
           && !res_r[s];
       sva_stage[s][1] = occ_r[s] && pend_r[s];
       sva_stage[s][2] = occ_r[s] && cmpl_r[s];
       sva_stage[s][3] = occ_r[s] && (killed_r[s] || res_r[s]) && !pend_r[s] && !cmpl_r[s];
+      // timed from the newest subframe at the port, a register ahead of the sweep
+      behind = i_newest_sf[car_r[s]] - sf_r[s];
+      sva_stage[s][4] = occ_r[s] && !disp_r[s] && !enc_r[s] && i_newest_sf_valid[car_r[s]]
+          && (behind >= 2) && (behind <= 511) && !pend_r[s] && !killed_r[s] && !res_r[s];
     end
     sva_build_wait = (o_rel_valid && !i_rel_ready) || (cq_in_valid && !cq_in_ready);
   end
@@ -1055,6 +1061,8 @@ module mh_ctl
         if (!sva_stage[s][3]) sva_stage_age_r[s][3] <= '0;
         else if (!sva_build_wait && !i_busy[s] && !busy_r[s] && (sva_stage_age_r[s][3] != '1))
           sva_stage_age_r[s][3] <= sva_stage_age_r[s][3] + 1'b1;
+        if (!sva_stage[s][4]) sva_stage_age_r[s][4] <= '0;
+        else if (sva_stage_age_r[s][4] != '1) sva_stage_age_r[s][4] <= sva_stage_age_r[s][4] + 1'b1;
       end
     end
   end
@@ -1062,6 +1070,8 @@ module mh_ctl
   for (genvar s = 0; s < N; s++) begin : g_stage_bounds
     a_sweep_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][0]) <= N + 1);
+    a_overwrite_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(sva_stage_age_r[s][4]) <= N + 1);
     // past two slots a waiting kill can also be passed by jobs admitted into lower slots, at most
     // one in 7 cycles of its wait with hand-over holds, so T <= N + 4 + ceil((T + H) / 7)
     if (N <= 2) begin : g_kill_two
