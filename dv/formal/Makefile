@@ -13,12 +13,12 @@ VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
 .PHONY: all bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_enc ctl_lock ctl_lock_broken ctl_bound \
-  ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step ctl_write_broken \
-  tdec_input tdec_input_broken rrec_order clean
+  ctl_bound_broken ctl_sweep_broken ctl_release_broken ctl_killed ctl_killed_broken ctl_cpl_step \
+  ctl_write_broken tdec_input tdec_input_broken rrec_order clean
 
 all: bus harq_table ctl_fetch ctl_cpl ctl_cpl_ring2 ctl_cpl_step ctl_write_broken ctl_enc ctl_lock \
-  ctl_lock_broken ctl_bound ctl_bound_broken ctl_release_broken ctl_killed ctl_killed_broken \
-  tdec_input tdec_input_broken rrec_order
+  ctl_lock_broken ctl_bound ctl_bound_broken ctl_sweep_broken ctl_release_broken ctl_killed \
+  ctl_killed_broken tdec_input tdec_input_broken rrec_order
 
 # sby exits non-zero on a failed, unknown or errored task, so make stops there
 bus:
@@ -48,7 +48,7 @@ ctl_lock: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_lock mh_ctl_lock.sby prove
 
 ctl_bound: $(LOCK_PKG)
-	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby sweep pick finish release
+	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby sweep sweep_cover pick finish release
 
 ctl_killed: $(LOCK_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_ctl_bound mh_ctl_bound.sby killed
@@ -65,8 +65,8 @@ rrec_order:
 # counterexample (sby status FAIL, return code 2) on the named property; a pass, an error, an
 # undecided run or a failure of any other assertion stops make
 BROKEN := $(abspath $(BUILD))/broken
-BROKEN_TARGETS := ctl_lock_broken ctl_bound_broken ctl_release_broken ctl_killed_broken \
-  ctl_write_broken tdec_input_broken
+BROKEN_TARGETS := ctl_lock_broken ctl_bound_broken ctl_sweep_broken ctl_release_broken \
+  ctl_killed_broken ctl_write_broken tdec_input_broken
 
 # a killed job leaves the finish stage without waiting for its release
 ctl_lock_broken: BUG_FILE := ctl/mh_ctl_finish.sv
@@ -79,6 +79,13 @@ ctl_bound_broken: BUG_FILE := ctl/mh_ctl.sv
 ctl_bound_broken: BUG_EDIT := s/if (dsp_state_r inside {D_READ, D_DATA, D_SEND}) lock\[dsp_slot_r\]/if (dsp_state_r != D_EVENT) lock[dsp_slot_r]/
 ctl_bound_broken: BUG_PROOF := mh_ctl_bound.sby bmc
 ctl_bound_broken: BUG_FAILS := mh_ctl_bound_formal.sv p_pick_bound
+
+# the sweep checks deadlines only, so a waiting job whose subframe has left the re store is never
+# killed
+ctl_sweep_broken: BUG_FILE := ctl/mh_ctl.sv
+ctl_sweep_broken: BUG_EDIT := s/sweep_hit = sweep_fresh_r \&\& occ_r\[sweep_slot_r\] \&\& (late || stale);/sweep_hit = sweep_fresh_r \&\& occ_r[sweep_slot_r] \&\& late;/
+ctl_sweep_broken: BUG_PROOF := mh_ctl_bound.sby sweep_bmc
+ctl_sweep_broken: BUG_FAILS := mh_ctl_bound_formal.sv p_overwrite_bound
 
 # a killed job is never handed to the completion builder, so it waits in the unit-release stage
 ctl_release_broken: BUG_FILE := ctl/mh_ctl.sv

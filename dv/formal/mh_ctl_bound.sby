@@ -7,6 +7,8 @@ bmc
 release_bmc
 killed
 killed_bmc
+sweep_bmc
+sweep_cover
 
 [options]
 sweep: mode prove
@@ -24,6 +26,10 @@ killed: mode prove
 killed: depth 6
 killed_bmc: mode bmc
 killed_bmc: depth 30
+sweep_bmc: mode bmc
+sweep_bmc: depth 40
+sweep_cover: mode cover
+sweep_cover: depth 30
 
 [engines]
 sweep: smtbmc yices
@@ -34,9 +40,13 @@ bmc: abc bmc3
 release_bmc: abc bmc3
 killed: smtbmc yices
 killed_bmc: smtbmc yices
+sweep_bmc: abc bmc3
+sweep_cover: smtbmc yices
 
 [script]
 sweep: read_slang -D FORMAL -D SYNTHESIS -D STAGE_SWEEP mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
+sweep_cover: read_slang -D FORMAL -D SYNTHESIS -D STAGE_SWEEP_COVER mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
+sweep_bmc: read_slang -D FORMAL -D SYNTHESIS -D STAGE_SWEEP mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 pick: read_slang -D FORMAL -D SYNTHESIS -D STAGE_PICK mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 finish: read_slang -D FORMAL -D SYNTHESIS -D STAGE_FINISH mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal
 release: read_slang -D FORMAL -D SYNTHESIS -D STAGE_RELEASE mh_pkg.sv mh_ctl_pkg.sv mh_fifo.sv mh_ram_1r1w.sv mh_ctl_fetch.sv mh_ctl_admit.sv mh_ctl_ready.sv mh_ctl_finish.sv mh_ctl_cpl.sv mh_ctl_enc.sv mh_ctl.sv mh_ctl_bound_formal.sv --top mh_ctl_bound_formal

@@ -166,26 +166,38 @@ module mh_ctl_bound_formal
     end
   end
 
-  // deadline of each slot as admitted
+  // deadline, carrier and subframe of each slot as admitted
   logic [N-1:0][TIME_W-1:0] deadline_r;
+  logic [N-1:0][CAR_W-1:0] carrier_r;
+  logic [N-1:0][SF_W-1:0] subframe_r;
   logic [N-1:0] late;
+  logic [N-1:0] gone;
 
+  // a subframe 2 to 511 behind the newest one of its carrier at the port has left the re store
   always_comb begin
     for (int s = 0; s < N; s++) begin
       logic [TIME_W-1:0] past;
+      logic [SF_W-1:0] behind;
       past = i_time - deadline_r[s];
       late[s] = (past != '0) && !past[TIME_W-1];
+      behind = i_newest_sf[carrier_r[s]] - subframe_r[s];
+      gone[s] = i_newest_sf_valid[carrier_r[s]] && (behind >= 2) && (behind <= 511);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (dut.admit_valid) deadline_r[dut.admit_slot] <= dut.admit_deadline;
+    if (dut.admit_valid) begin
+      deadline_r[dut.admit_slot] <= dut.admit_deadline;
+      carrier_r[dut.admit_slot]  <= dut.admit_rec.job.carrier;
+      subframe_r[dut.admit_slot] <= dut.admit_rec.job.subframe;
+    end
   end
 
   // stages of an ended job, each timed on its own: late without a kill request, kill requested,
-  // in the completion builder, ended and not yet taken by the builder
-  logic [N-1:0][3:0] stage;
-  logic [N-1:0][3:0][AGE_W-1:0] stage_age_r;
+  // in the completion builder, ended and not yet taken by the builder, waiting without a kill
+  // request for a subframe that has left the re store
+  logic [N-1:0][4:0] stage;
+  logic [N-1:0][4:0][AGE_W-1:0] stage_age_r;
 
   always_comb begin
     for (int s = 0; s < N; s++) begin
@@ -194,6 +206,8 @@ module mh_ctl_bound_formal
       stage[s][2] = dut.occ_r[s] && dut.cmpl_r[s];
       stage[s][3] = dut.occ_r[s] && (dut.killed_r[s] || dut.res_r[s]) && !dut.pend_r[s]
           && !dut.cmpl_r[s];
+      stage[s][4] = dut.occ_r[s] && !dut.disp_r[s] && !dut.enc_r[s] && gone[s] && !dut.pend_r[s]
+          && !dut.killed_r[s] && !dut.res_r[s];
     end
   end
 
@@ -227,22 +241,30 @@ module mh_ctl_bound_formal
         if (!stage[s][3]) stage_age_r[s][3] <= '0;
         else if (!build_wait && !busy_wait[s])
           stage_age_r[s][3] <= wait_next(stage_age_r[s][3], 1'b1);
+        if (!stage[s][4]) stage_age_r[s][4] <= '0;
+        else stage_age_r[s][4] <= wait_next(stage_age_r[s][4], 1'b1);
       end
     end
   end
 
   logic p_sweep_bound;
+  logic p_overwrite_bound;
+  logic overwrite_longest;
   logic p_pick_bound;
   logic p_finish_bound;
   logic p_release_bound;
 
   always_comb begin
     p_sweep_bound = 1'b1;
+    p_overwrite_bound = 1'b1;
+    overwrite_longest = 1'b0;
     p_pick_bound = 1'b1;
     p_finish_bound = 1'b1;
     p_release_bound = 1'b1;
     for (int s = 0; s < N; s++) begin
       if (32'(stage_age_r[s][0]) > SWEEP_BOUND) p_sweep_bound = 1'b0;
+      if (32'(stage_age_r[s][4]) > SWEEP_BOUND) p_overwrite_bound = 1'b0;
+      if ((32'(stage_age_r[s][4]) == SWEEP_BOUND) && dut.pend_r[s]) overwrite_longest = 1'b1;
       if (32'(stage_age_r[s][1]) > PICK_BOUND) p_pick_bound = 1'b0;
       if (32'(stage_age_r[s][2]) > FINISH_BOUND) p_finish_bound = 1'b0;
       if (32'(stage_age_r[s][3]) > RELEASE_BOUND) p_release_bound = 1'b0;
@@ -297,6 +319,8 @@ module mh_ctl_bound_formal
             || (dut.sweep_deadline == deadline_r[dut.sweep_slot_r]));
     for (int s = 0; s < N; s++) begin
       if (dut.occ_r[s] && (dut.u_deadline_ram.mem_r[s] != deadline_r[s])) h_sweep = 1'b0;
+      if (dut.occ_r[s] && ((dut.car_r[s] != carrier_r[s]) || (dut.sf_r[s] != subframe_r[s])))
+        h_sweep = 1'b0;
     end
 
     // cycles of the completion builder stage so far, by builder state
@@ -389,6 +413,11 @@ module mh_ctl_bound_formal
 `ifdef STAGE_SWEEP
       assert (h_sweep);
       assert (p_sweep_bound);
+      assert (p_overwrite_bound);
+`endif
+`ifdef STAGE_SWEEP_COVER
+      // the longest wait that the bound allows, ended by the kill request
+      cover (overwrite_longest);
 `endif
 `ifdef STAGE_PICK
       assert (p_pick_bound);
