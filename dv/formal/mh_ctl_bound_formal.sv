@@ -177,7 +177,7 @@ module mh_ctl_bound_formal
   always_comb begin
     for (int s = 0; s < N; s++) begin
       logic [TIME_W-1:0] past;
-      logic [SF_W-1:0] behind;
+      logic [  SF_W-1:0] behind;
       past = i_time - deadline_r[s];
       late[s] = (past != '0) && !past[TIME_W-1];
       behind = i_newest_sf[carrier_r[s]] - subframe_r[s];
