@@ -1062,7 +1062,7 @@ module mh_ctl
         else if (!sva_build_wait && !i_busy[s] && !busy_r[s] && (sva_stage_age_r[s][3] != '1))
           sva_stage_age_r[s][3] <= sva_stage_age_r[s][3] + 1'b1;
         if (!sva_stage[s][4]) sva_stage_age_r[s][4] <= '0;
-        else if (sva_stage_age_r[s][4] != '1) sva_stage_age_r[s][4] <= sva_stage_age_r[s][4] + 1'b1;
+        else sva_stage_age_r[s][4] <= sva_stage_age_r[s][4] + 10'(sva_stage_age_r[s][4] != '1);
       end
     end
   end
