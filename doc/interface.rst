@@ -882,8 +882,9 @@ events. For an overwritten subframe it is counted from the cycle in which the
 newest subframe that ``mh_chest`` reports for the carrier is 2 to 511 ahead of
 the job's, which comes before the first store of the newer subframe, and it
 applies to a job that has not been dispatched. The sweep proof
-(``make -C dv/formal ctl_bound``) covers both events, and its cover task
-reaches a wait of the full N + 1 cycles for an overwritten subframe. Both are
+(``make -C dv/formal ctl_bound``) proves the figure for both events, and its
+cover task reaches a wait of the full N + 1 cycles for an overwritten
+subframe. Both are
 asserted in every simulation (``a_sweep_bound`` and ``a_overwrite_bound`` in
 ``mh_ctl``). The writer's 8-cycle
 step is proved on ``mh_ctl_cpl`` alone for rings of 2 and 4,096 entries with no bound on the bus,
