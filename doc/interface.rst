@@ -884,13 +884,13 @@ the job's, which comes before the first store of the newer subframe, and it
 applies to a job that has not been dispatched. The sweep proof
 (``make -C dv/formal ctl_bound``) proves the figure for both events, and its
 cover task reaches a wait of the full N + 1 cycles for an overwritten
-subframe. Both are
-asserted in every simulation (``a_sweep_bound`` and ``a_overwrite_bound`` in
-``mh_ctl``). The writer's 8-cycle
-step is proved on ``mh_ctl_cpl`` alone for rings of 2 and 4,096 entries with no bound on the bus,
-and it is asserted in every simulation (``a_write_step`` in ``mh_ctl_cpl``).
-The total is the sum of the stages. No proof counts the whole path of one job. The bounds that
-the proofs assume of the other units are shown as follows.
+subframe. Both events are asserted in every simulation (``a_sweep_bound`` and
+``a_overwrite_bound`` in ``mh_ctl``). The writer's 8-cycle step is proved on
+``mh_ctl_cpl`` alone for rings of 2 and 4,096 entries with no bound on the
+bus, and it is asserted in every simulation (``a_write_step`` in
+``mh_ctl_cpl``). The total is the sum of the stages. No proof counts the whole
+path of one job. The bounds that the proofs assume of the other units are
+shown as follows.
 
 .. list-table::
    :header-rows: 1
