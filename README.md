@@ -181,8 +181,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   lowest slot first (interface specification, Order of service at 64 slots). `make unit T=ctl`
   reaches 70, because the first refill is admitted 16 cycles after the kill and admissions come 9
   cycles apart, so waits of 71 to 80 are argued only.
-- The deadline sweep's kill of a waiting job whose subframe was overwritten (within N + 1 cycles)
-  is neither proved nor asserted, because the sweep's proof and `a_sweep_bound` cover deadlines only.
+- The deadline sweep's N + 1 bound for a waiting job whose subframe has been overwritten is proved
+  at two job slots only (`make -C dv/formal ctl_bound`). At 64 slots it rests on `a_overwrite_bound`
+  in `mh_ctl`, which `make unit T=ctl` and `make top T=lost_marker` reach.
 - Two coverage exclusions rest on formal proofs (`tdec_input`, `rrec_order`), and the killed-slot case
   of `mh_harq_comb` is driven only by its testbench (coverage notes, Exclusions).
 - 8 mutant equivalences rest on Yosys `equiv_induct` and 7 on SymbiYosys miters, because eqy frees
@@ -205,8 +206,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   blocks, SNR below 30 dB, parity injection, the watchdog, overrun, underrun, lost markers, muting,
   resets or DECERR (reference model, Limitations).
 - Coincidences the ports cannot time are checked elsewhere: `abort_admission` checks the jobs either
-  side of the abort cycle, a `PARITY_INJECT` write in a store cycle runs only in `make unit T=regs`
-  (mh_rrec and mh_tdec unit tests tie the withdrawal input to 0), and a drain parity error meeting
+  side of the abort cycle, a `PARITY_INJECT` write in a store cycle runs in the unit tests of
+  mh_regs, mh_rrec and mh_tdec, which find the store cycle from the memory's own report of the
+  store, and a drain parity error meeting
   another job's accumulator error only in an assertion. Only the decoder test uses `+ram_check_init`.
 - The inverse DFT holds every symbol about 8,400 cycles, adding about 8,000 to a small-M job,
   because a shorter delay would idle the output at a step to a larger M (architecture, Front end).
