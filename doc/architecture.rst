@@ -677,8 +677,9 @@ mh_enc may hold two long jobs and the kill must not wait for it to take a
 third. mh_enc ends the job with a done event (OK, INPUT_ERROR or
 OUTPUT_ERROR), and its busy bitmap joins the others on the kill path.
 
-mh_ctl sweeps every occupied slot's deadline at least every 64 cycles with a
-wrap-safe comparison. All early exits use one kill path: mh_ctl raises kill
+mh_ctl sweeps every occupied slot at least every 64 cycles. It compares the
+slot's deadline with a wrap-safe comparison and, for a job not yet dispatched,
+its subframe with the carrier's newest. All early exits use one kill path: mh_ctl raises kill
 for a slot with a reason, every unit discards that job's work at once and
 waits only for bus transactions already issued. A requester issues an AW only
 when the whole burst is in its own buffer, so an issued burst always
