@@ -27,6 +27,8 @@ The rows come from these reviews:
   uses.
 * C30: a review of the inverse DFT's input register, slot epochs and arrival
   delay line by a reviewer outside its design.
+* C31: the ``PARITY_INJECT`` withdrawal driven from the unit tests of
+  mh_rrec and mh_tdec, timed against each memory's injected store.
 
 .. list-table::
    :header-rows: 1
@@ -323,3 +325,8 @@ The rows come from these reviews:
      - minor
      - None in the RTL. The gaps stay within the 300-cycle allowance of a job boundary that the specification sets, and behind a backlog (the size-step case) every boundary measures 0. A read delay longer than the longest symbol would need more room in each ring. The architecture (Front end) states the behaviour. The same review found the input register, the epochs and the delay line sound: no arrival from before a reset is taken as live, because the delay line and its warm count both have 1,200 stages and no stage writes in the first cycle after reset; an epoch cannot alias, because each advance needs a live symbol queued after the previous one and the buffers hold about 910 symbols against 2,048 epoch values.
      - ``make unit T=idft_empty`` (fails, listed in ``dv/known_failures.txt``: the gaps against the testbench's bound of 4 cycles inside a job); ``make unit T=idft`` (the same phases against the 300-cycle allowance, a one-cycle reset in traffic with arrivals in every delay line, the read delay of every symbol in each of the seven buffers at least 1,200 cycles, 911 epoch advances while a killed symbol waits, a kill in the cycle an arrival falls due)
+   * - C31
+     - A ``PARITY_INJECT`` write that withdraws and re-arms the extrinsic memory of ``mh_tdec`` one cycle before the injected store, or in the cycle of that store, with the next extrinsic write one cycle after the store. The interface specification (Concurrent requests) has the re-arm apply to the next write after the register write, so the store one cycle later is flipped in the first case and the store and the write after it in the second. The extrinsic word takes the injection one cycle before it is stored, and the take ignored an arm in its own cycle, so the flipped parity landed one write late: at the write after the store in the first case, and two writes after it in the second. The job is poisoned either way. The staging and decoder input memories, which store in the cycle of the take, followed the rule.
+     - minor
+     - The take of ``mh_tdec_core`` applies an arm of its own cycle to the word it takes, as a memory that stores in that cycle would, and clears the held injection, while a withdrawal alone in the take cycle still leaves the word clean.
+     - ``make unit T=tdec`` and ``T=tdec4``, blocks 99 to 104 (withdrawal two and one cycles before the injected extrinsic store, in its cycle and one after it, re-arm one cycle before it and in its cycle), and the same timings for the decoder input memory; ``make unit T=rrec`` for the staging memory; ``make unit T=regs``

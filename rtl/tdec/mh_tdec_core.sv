@@ -353,10 +353,11 @@ module mh_tdec_core
   logic                           inject_take;
   logic                           w_inject_r;
 
-  // The word takes the injection one cycle before it is stored. A withdrawal in the take cycle
-  // leaves the word clean, and one in the store cycle meets the injected write, which keeps its
-  // flipped parity.
-  assign inject_take = i_wr.valid && !i_flush && inject_r && !i_inject_clear;
+  // The word takes the injection one cycle before it is stored, so an arm in the take cycle
+  // applies to it as it would to a store in that cycle. A withdrawal in the take cycle leaves the
+  // word clean, and one in the store cycle meets the injected write, which keeps its flipped
+  // parity.
+  assign inject_take = i_wr.valid && !i_flush && (i_inject_ext || (inject_r && !i_inject_clear));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) w_r.valid <= 1'b0;
@@ -383,8 +384,9 @@ module mh_tdec_core
       w_inject_r <= 1'b0;
     end else begin
       w_inject_r <= inject_take;
-      if (i_inject_ext) inject_r <= 1'b1;
-      else if (i_inject_clear || inject_take) inject_r <= 1'b0;
+      if (inject_take) inject_r <= 1'b0;
+      else if (i_inject_ext) inject_r <= 1'b1;
+      else if (i_inject_clear) inject_r <= 1'b0;
     end
   end
 

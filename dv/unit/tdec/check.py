@@ -26,7 +26,6 @@ def main():
     errors = {}
     injected = []
     not_injected = {}
-    not_run = {}
     failures = []
     with open(os.path.join(build, "tdec_out.txt")) as f:
         for line in f:
@@ -38,9 +37,6 @@ def main():
                 continue
             if fields[0] == "NOINJECT":
                 not_injected[int(fields[2])] = fields[1]
-                continue
-            if fields[0] == "NOTRUN":
-                not_run[int(fields[1])] = fields[2]
                 continue
             index = int(fields[0])
             if fields[1] == "OUT":
@@ -65,9 +61,6 @@ def main():
         if index in not_injected:
             # the netlist build cannot reach the copy, so the block runs without its fault
             print("%s: %s injection left out, outcome NOT CHECKED" % (case, not_injected[index]))
-            continue
-        if index in not_run:
-            print("%s: left out, runs with PLUSARGS=%s, outcome NOT CHECKED" % (case, not_run[index]))
             continue
         if outcome == "KILL":
             if seen_out or seen_err:
@@ -118,8 +111,7 @@ def main():
     expected_injections = {"input": 0, "ext": 0, "sys": 0}
     for index, block in enumerate(blocks):
         for memory, count in block["injections"].items():
-            if index not in not_run:
-                expected_injections[memory] += count
+            expected_injections[memory] += count
     seen_injections = {memory: 0 for memory in expected_injections}
     for memory in injected + list(not_injected.values()):
         seen_injections[memory] = seen_injections.get(memory, 0) + 1

@@ -191,8 +191,7 @@ def error_path_blocks(add, sys_k, long_k, long_es_n0):
     add(make("after_kill_tail", 528, HIGH, 90, same_slot=1))
     # PARITY_INJECT withdrawn before the first write, withdrawn and armed again, and a
     # withdrawal or a write that re-arms placed around the injected store, which the store_
-    # block of each memory finds; the re-arm of the extrinsic memory runs only with
-    # +ext_rearm_near_store (known issue)
+    # block of each memory finds
     add(make("withdraw_input", 40, HIGH, 400, filler=8, early=0, event="withdraw_input"))
     add(make("rearm_input", 40, HIGH, 401, early=0, event="rearm_input"))
     add(make("withdraw_ext", 40, HIGH, 402, early=0, event="withdraw_ext"))

@@ -509,17 +509,6 @@ module tb_tdec
       if (blk_event[b] == EV_REARM_EXT) register_write(MEM_EXT);
     end
 
-    // A write that re-arms the extrinsic memory in the cycle before its injected store, or in
-    // the cycle of that store, arms the write after the one due, a known issue. Those blocks run
-    // only with +ext_rearm_near_store.
-    if (blk_event[b] == EV_TIMED_REARM_EXT && !$test$plusargs("ext_rearm_near_store")) begin
-      $display("block %0d left out: re-arm of the extrinsic memory at its store %0d", b,
-               blk_timing[b]);
-      $fwrite(fd_out, "NOTRUN %0d +ext_rearm_near_store\n", b);
-      resolved[b] = 1;
-      return;
-    end
-
     if (blk_event[b] inside {EV_STORE_INPUT, EV_TIMED_INPUT, EV_TIMED_REARM_INPUT,
                              EV_TIMED_NEXT_INPUT, EV_STORE_EXT, EV_TIMED_EXT, EV_TIMED_REARM_EXT})
     begin
