@@ -41,6 +41,23 @@ WIDE_LARGE_TB = (6200, 48000)
 WIDE_DESC_LOG2 = (5, 12)
 WIDE_CPL_LOG2 = (1, 12)
 
+# full draws: the remaining legal settings on top of the wide ones
+FULL_ITERATIONS = ([1, 2] + list(range(3, 16)), [0.2, 0.2] + [0.6 / 13] * 13)
+FULL_TOFF = (-1024, 1023)
+FULL_SNR_LOW = (14.0, 30.0)
+FULL_RING_LOG2 = ([1, 2, 3, 4] + list(range(5, 13)), [0.15] * 4 + [0.4 / 8] * 8)
+FULL_MAX_BLOCKS = 32
+FULL_HUGE_BLOCKS = (9, 32)
+FULL_STORIES = (20, 28)
+
+# lowest carrier SNR for each modulation below 30 dB, about 8 dB above the decoding threshold
+# of a passing job at the frequency-selective channel's weakest allocations
+FULL_SNR_FLOOR = {0: 14.0, 1: 20.0, 2: 26.0, 3: 30.0}
+
+# soft-value scales that a job on a carrier below 30 dB must decode alike at, because the
+# block's own noise estimate scales its soft values against the model's
+FULL_MARGIN_SCALES = (0.7, 1.4)
+
 # logical time is counted in carrier-0 markers; subframe s is received between s + 1 and s + 2
 EARLIEST_DONE = 2.0
 LATEST_DONE = 2.0 + LOAD + 0.05
@@ -51,6 +68,32 @@ FAIL_RATE = 1.25
 
 class Replan(Exception):
     pass
+
+
+class AdvancedChannel(air.Channel):
+    """A channel whose delay can be negative, for a window that starts before its marker.
+
+    Samples moved ahead of the stream start are lost, and the stream ends in zeros."""
+
+    def apply(self, signal):
+        n = len(signal)
+        out = np.zeros(n, dtype=complex)
+        for tap_delay, gain in self.taps:
+            shift = tap_delay + self.delay
+            if shift >= 0:
+                out[shift:] += gain * signal[:n - shift]
+            else:
+                out[:n + shift] += gain * signal[-shift:]
+
+        # rotation and noise as the base channel applies them, from the first stream sample
+        cfo = self.exact_cfo()
+        if cfo:
+            out *= np.exp(2j * np.pi * cfo * np.arange(n) / air.SAMPLE_RATE)
+        variance = self.noise_var_time()
+        if variance:
+            rng = np.random.default_rng(self.seed)
+            out += np.sqrt(variance / 2) * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+        return out
 
 
 @dataclass
@@ -113,11 +156,12 @@ def systematic_share(k, covered):
 
 
 class Planner:
-    def __init__(self, name, seed, encode=False, wide=False, any_beat=False):
+    def __init__(self, name, seed, encode=False, wide=False, any_beat=False, full=False):
         self.name = name
         self.seed = seed
         self.encode = encode
-        self.wide = wide
+        self.wide = wide or full
+        self.full = full
         self.any_beat = any_beat
 
         # random_wide_mid_<seed> plans as random_wide_<seed> does and moves only its errors
@@ -142,7 +186,9 @@ class Planner:
         self.carriers_on = [0, 1, 2, 3]
         self.desc_ring = DESC_RING
         self.cpl_ring = CPL_RING
-        if wide:
+        self.max_blocks = HARQ_BLOCKS
+        self.snr = {}
+        if self.wide:
             self.wide_config()
 
         # carriers: own subframe numbers, offset, delay and SNR; every carrier streams, and
@@ -150,17 +196,27 @@ class Planner:
         for carrier in range(4):
             first = int(self.rng.choice([int(self.rng.integers(0, 1024)), 1022]))
             toff = 0
-            if wide and self.rng.random() < 0.5:
+            if full and self.rng.random() < 0.5:
+                toff = int(self.rng.integers(FULL_TOFF[0], FULL_TOFF[1] + 1))
+            elif wide and self.rng.random() < 0.5:
                 toff = int(self.rng.integers(1, 1024))
+            snr_range = (30.0, 34.0)
+            if full and self.rng.random() < 0.5:
+                snr_range = FULL_SNR_LOW
+            self.snr[carrier] = float(self.rng.uniform(*snr_range))
             channel = mkcase.default_channel(seed * 7 + carrier,
-                                             snr_db=float(self.rng.uniform(30.0, 34.0)),
+                                             snr_db=self.snr[carrier],
                                              cfo_hz=float(self.rng.uniform(-2000.0, 2000.0)),
                                              delay=toff + int(self.rng.integers(0, 6)))
+            if full:
+                channel = AdvancedChannel(channel.taps, cfo_hz=channel.cfo_hz,
+                                          delay=channel.delay, snr_db=channel.snr_db,
+                                          seed=channel.seed)
             self.b.add_carrier(carrier, first, STREAM_SUBFRAMES, channel,
                                enabled=carrier in self.carriers_on)
             plan = self.b.carriers[carrier]
             plan.toff = toff
-            if wide and self.rng.random() < 0.5:
+            if self.wide and self.rng.random() < 0.5:
                 # 2*CP_LONG + 12*CP_SHORT stays 2,048, and CP_LONG covers the delay spread
                 step = int(self.rng.integers(WIDE_CP_STEPS[0], WIDE_CP_STEPS[1] + 1))
                 plan.cp_long = 160 + 6 * step
@@ -168,7 +224,7 @@ class Planner:
             for s in range(STREAM_SUBFRAMES):
                 self.free_rb[(carrier, s)] = [(0, 100)]
         self.b.params["SAMPLE_PERIOD"] = SAMPLE_PERIOD
-        if wide:
+        if self.wide:
             backpressure = self.rng.choice(WIDE_BACKPRESSURE)
         else:
             backpressure = self.rng.choice([30, 50] if encode else [0, 10, 30, 50])
@@ -182,10 +238,18 @@ class Planner:
         """Process numbers over the whole table, and the HARQ window, stride and decoder
         settings drawn from their register ranges."""
         config = self.b.config
-        config.iterations = int(self.rng.choice(WIDE_ITERATIONS))
+        if self.full:
+            config.iterations = int(self.rng.choice(FULL_ITERATIONS[0], p=FULL_ITERATIONS[1]))
+        else:
+            config.iterations = int(self.rng.choice(WIDE_ITERATIONS))
         config.ext_scale_eighths = int(self.rng.integers(4, 9))
         config.early_stop = bool(self.rng.random() < 0.7)
-        config.harq_stride = HARQ_BLOCKS * rx.CB_BYTES + 512 * int(self.rng.integers(0, 8))
+        if self.full:
+            # every seed has room for 9 or more code blocks, half of them for 32
+            self.max_blocks = FULL_MAX_BLOCKS
+            if self.rng.random() < 0.5:
+                self.max_blocks = int(self.rng.integers(FULL_HUGE_BLOCKS[0], FULL_MAX_BLOCKS))
+        config.harq_stride = self.max_blocks * rx.CB_BYTES + 512 * int(self.rng.integers(0, 8))
         if self.rng.random() < 0.5:
             self.process_count = ALL_PROCESSES
         else:
@@ -204,9 +268,14 @@ class Planner:
         count = int(self.rng.choice(WIDE_CARRIER_COUNTS[0], p=WIDE_CARRIER_COUNTS[1]))
         self.carriers_on = sorted(int(c) for c in self.rng.choice(4, count, replace=False))
 
-        # a descriptor ring below 32 entries would hold posts back behind completions
-        desc_log2 = int(self.rng.integers(WIDE_DESC_LOG2[0], WIDE_DESC_LOG2[1] + 1))
-        cpl_log2 = int(self.rng.integers(WIDE_CPL_LOG2[0], WIDE_CPL_LOG2[1] + 1))
+        # a descriptor ring below 32 entries would hold posts back behind completions, so the
+        # full seeds that draw one are thinned to fit it (fit_ring)
+        if self.full:
+            desc_log2 = int(self.rng.choice(FULL_RING_LOG2[0], p=FULL_RING_LOG2[1]))
+            cpl_log2 = int(self.rng.choice(FULL_RING_LOG2[0], p=FULL_RING_LOG2[1]))
+        else:
+            desc_log2 = int(self.rng.integers(WIDE_DESC_LOG2[0], WIDE_DESC_LOG2[1] + 1))
+            cpl_log2 = int(self.rng.integers(WIDE_CPL_LOG2[0], WIDE_CPL_LOG2[1] + 1))
         self.b.params["DESC_LOG2"] = desc_log2
         self.b.params["CPL_LOG2"] = cpl_log2
         self.desc_ring = 1 << desc_log2
@@ -250,13 +319,25 @@ class Planner:
     # one decode transmission of a given transport block size
 
     def shape(self, tb_size, rate_class, stream, carrier=None, coverage_before=None, rv=None):
-        """Modulation, M and RV for a transmission in the wanted rate class, or None."""
+        """Modulation, M and RV for a transmission in the wanted rate class, or None.
+
+        A full seed's job of more than eight code blocks draws M from the sizes that can give
+        its class. When failing it may carry less than half of the systematic stream, because
+        the CRCs start from all ones, so that an undecoded block fails them, and the
+        fixed-point decoder's result of every code block is compared with the model's."""
         seg = coding.segment(tb_size, 2, 1)
+        huge = self.full and seg.num_cb > HARQ_BLOCKS
         for _ in range(60):
             modulation = int(self.rng.integers(0, 4))
             qm = coding.QM[modulation]
             num_rb = int(self.rng.choice(LEGAL_M))
             tx_rv = int(self.rng.integers(0, 4)) if rv is None else rv
+            if huge and rate_class == "pass":
+                needed = (tb_size + 24 * (seg.num_cb + 1)) / PASS_RATE
+                fitting = [m for m in LEGAL_M if 144 * m * qm >= needed]
+                if not fitting:
+                    continue
+                num_rb = int(self.rng.choice(fitting))
             if rate_class == "fail":
                 # few symbols, and the systematic part first
                 fitting = [m for m in LEGAL_M if 144 * m * qm * FAIL_RATE <= tb_size + 24]
@@ -265,7 +346,7 @@ class Planner:
                 num_rb = int(self.rng.choice(fitting))
                 tx_rv = 0 if rv is None else rv
             seg = coding.segment(tb_size, qm, num_rb)
-            if seg.num_cb > HARQ_BLOCKS:
+            if seg.num_cb > self.max_blocks:
                 return None
             if any(e > 96 * (k + 4) for e, k in zip(seg.e, seg.sizes)):
                 continue
@@ -280,13 +361,17 @@ class Planner:
             limit = PASS_RATE - (0.05 if modulation == 3 else 0.0)
             if rate_class == "pass" and max(rates) > limit:
                 continue
-            if rate_class == "fail" and (min(rates) < FAIL_RATE or min(systematic) < 0.5):
+            if rate_class == "fail" and min(rates) < FAIL_RATE:
+                continue
+            if rate_class == "fail" and min(systematic) < 0.5 and not huge:
                 continue
             full = rate_class == "fail" or not self.b.config.early_stop
             iterations = self.b.config.iterations if full else 2
             cost = front_end_cost(num_rb, qm) + decode_cost(seg, iterations)
             carriers = [carrier] if carrier is not None else list(self.rng.permutation(4))
             carriers = [c for c in carriers if c in self.carriers_on]
+            if self.full:
+                carriers = [c for c in carriers if self.snr[int(c)] >= FULL_SNR_FLOOR[modulation]]
             for c in carriers:
                 if self.cost[stream] + cost > LOAD * SUBFRAME_CYCLES:
                     break
@@ -341,6 +426,10 @@ class Planner:
         if needs_second and later >= STREAM_SUBFRAMES:
             first_stream = int(self.rng.integers(1, STREAM_SUBFRAMES - 2))
             later = first_stream + 2
+
+        if kind == "huge":
+            self.huge_story(proc, ndi, first_stream, later)
+            return
 
         if kind == "retx":
             tb_size = self.tb_size(400, 8000)
@@ -399,6 +488,32 @@ class Planner:
             job = Job("illegal", first.carrier, later, later, desc, dep=first,
                       illegal="tb size differs from the stored one")
             self.add(job)
+
+    def huge_story(self, proc, ndi, first_stream, later):
+        """A job of 9 to 32 code blocks, as many as the window stride and the budget allow,
+        passing when it can carry them, and sometimes a retransmission that passes combined."""
+        cap = self.b.config.iterations
+        block_cost = 2 * cap * (coding.Z_MAX // 16 + 96) + 300
+        fail_most = min(self.max_blocks, int((LOAD * SUBFRAME_CYCLES - 800) // block_cost))
+        pass_most = min(self.max_blocks, 13)
+        if not self.b.config.early_stop:
+            pass_most = min(pass_most, fail_most)
+        choices = [("fail", fail_most)] if fail_most >= FULL_HUGE_BLOCKS[0] else []
+        if pass_most >= FULL_HUGE_BLOCKS[0]:
+            choices.append(("pass", pass_most))
+        if not choices:
+            return
+        rate_class, most = choices[int(self.rng.integers(len(choices)))]
+        blocks = int(self.rng.integers(FULL_HUGE_BLOCKS[0], most + 1))
+        low = (blocks - 1) * (coding.Z_MAX - 24) - 24 + 8
+        high = blocks * (coding.Z_MAX - 24) - 24
+        tb_size = 8 * int(self.rng.integers(-(-low // 8), high // 8 + 1))
+        first = self.decode_job(proc, ndi, tb_size, first_stream, rate_class)
+        if first is None or rate_class == "pass" or later >= STREAM_SUBFRAMES:
+            return
+        if blocks <= pass_most and self.rng.random() < 0.5:
+            self.decode_job(proc, ndi, tb_size, later, "pass", dep=first, tb=first.tb,
+                            coverage_before=self.job_coverage(first))
 
     def alone_rates(self, job):
         sizes = coding.segment(job.desc.tb_size, job.desc.qm, job.desc.num_rb).sizes
@@ -474,6 +589,21 @@ class Planner:
             fields.update(tb_size=16, num_rb=15, rb_start=0)
         elif reason == "alignment":
             fields["out_addr"] = mkcase.OUT_BASE + 0x10 * int(self.rng.integers(1, 2))
+        elif reason == "harq region" and self.full:
+            # one code block more than the stride holds, or a process past the window
+            wide_stride = self.max_blocks == FULL_MAX_BLOCKS
+            if wide_stride or (self.process_count < ALL_PROCESSES and self.rng.random() < 0.5):
+                if self.process_count < ALL_PROCESSES:
+                    fields["harq_proc"] = self.process_count + int(self.rng.integers(
+                        0, min(1900, ALL_PROCESSES - self.process_count)))
+                else:
+                    fields["tb_size"] = 4
+                    desc = rx.Descriptor(**fields)
+                    self.add(Job("illegal", carrier, stream, stream, desc, illegal="tb size"))
+                    return
+            else:
+                fields.update(tb_size=self.max_blocks * (coding.Z_MAX - 24) - 16, num_rb=100,
+                              rb_start=0, modulation=3)
         elif reason == "harq region":
             if self.rng.random() < 0.5 and self.process_count < ALL_PROCESSES:
                 fields["harq_proc"] = self.process_count + int(self.rng.integers(
@@ -577,8 +707,12 @@ class Planner:
 
     def plan(self):
         procs = list(self.rng.permutation(STORY_PROCS))
-        stories = int(self.rng.integers(30, 38))
+        stories = int(self.rng.integers(*(FULL_STORIES if self.full else (30, 38))))
         kinds = sorted((self.story_kind() for _ in range(stories)), key=lambda kind: kind != "retx")
+        if self.full:
+            # the large jobs take their budget before the others
+            kinds = ["huge"] * int(self.rng.integers(1, 3)) + kinds
+            stories = len(kinds)
         for proc, kind in zip(procs, kinds):
             self.story(int(proc), kind)
         for proc in procs[stories:stories + 2]:
@@ -603,6 +737,8 @@ class Planner:
         # jobs whose predecessor was dropped go too
         names = set(id(job) for job in self.jobs)
         self.jobs = [job for job in self.jobs if job.dep is None or id(job.dep) in names]
+        if self.full:
+            self.fit_ring()
         self.jobs.sort(key=lambda job: (job.post, job.dep is not None, job.seq))
         for line, job in enumerate(self.jobs):
             job.line = line
@@ -621,6 +757,43 @@ class Planner:
                 acquire = job.acquire_time()
                 if abs(acquire - at) < 0.2:
                     raise Replan("command at %.2f meets an acquire at %.2f" % (at, acquire))
+
+    def fit_ring(self):
+        """Drop jobs, with those that follow them, until the descriptors in flight by the
+        plan's times stay below the 2n - 1 that the testbench allows with a ring of n, one
+        spare, so that no post waits for a completion."""
+        limit = 2 * self.desc_ring - 2
+        if limit >= 2 * DESC_RING - 2:
+            return
+        order = sorted(self.jobs, key=lambda job: (job.post, job.dep is not None, job.seq))
+        owners = {}
+        kept = []
+        start = {}
+        end = {}
+        last = 0.0
+        for job in order:
+            # a PROCESS_BUSY descriptor needs its process's owner
+            owner = owners.get((job.desc.harq_proc, job.post)) if job.kind == "busy" else None
+            if job.dep is not None and id(job.dep) not in end:
+                continue
+            if job.kind == "busy" and owner is None:
+                continue
+            begin = max(float(job.post), last)
+            if job.dep is not None:
+                begin = max(begin, end[id(job.dep)])
+            if job.kind == "decode":
+                finish = job.release_time() + 0.05
+            else:
+                finish = begin + 0.05
+            if sum(1 for other in kept if start[id(other)] <= begin < end[id(other)]) >= limit:
+                continue
+            kept.append(job)
+            start[id(job)] = begin
+            end[id(job)] = finish
+            last = begin
+            if job.kind == "decode":
+                owners[(job.desc.harq_proc, job.post)] = job
+        self.jobs = kept
 
     # files
 
@@ -665,9 +838,23 @@ class Planner:
             self.write_errors.append((CPL_BASE + 32 * slot, int(self.rng.choice([1, 2, 5]))))
 
         self.evaluate()
+        if self.full:
+            self.full_note()
         b.error_lines = (["ERR_READ_ADDR %x %d" % pair for pair in self.read_errors]
                          + ["ERR_WRITE_ADDR %x %d" % pair for pair in self.write_errors])
         return b
+
+    def full_note(self):
+        config = self.b.config
+        blocks = [coding.segment(job.desc.tb_size, job.desc.qm, job.desc.num_rb).num_cb
+                  for job in self.jobs if job.kind == "decode"]
+        self.b.notes.append(
+            "cap %d, early stop %s, descriptor ring %d, completion ring %d, stride %d areas,"
+            " at most %d code blocks in a job, TOFF %s, SNR %s dB"
+            % (config.iterations, "on" if config.early_stop else "off", self.desc_ring,
+               self.cpl_ring, self.max_blocks, max(blocks, default=0),
+               " ".join(str(self.b.carriers[c].toff) for c in range(4)),
+               " ".join("%.1f" % self.snr[c] for c in range(4))))
 
     def error_offset(self, beats):
         """Byte offset of an injected error in an area of that many beats: the first beat, or
@@ -792,7 +979,14 @@ class Planner:
         ok = result.status == rx.OK
         if ok and not np.array_equal(result.tb_bits, job.tb):
             raise AssertionError("%s: model decoded wrong bits with a passing CRC" % self.name)
-        if fixed_point_passes(desc, result, b.config) != ok:
+        if self.full:
+            scales = (1.0,) + (FULL_MARGIN_SCALES if self.snr[desc.carrier] < 30.0 else ())
+            for scale, (tb_ok, cb_ok) in zip(scales, fixed_point_outcomes(desc, result.buffers,
+                                                                         b.config, scales)):
+                if tb_ok != ok or cb_ok != result.cb_crc_ok:
+                    raise Replan("descriptor %d is near the threshold: the fixed-point decoder"
+                                 " disagrees at soft-value scale %.1f" % (job.line, scale))
+        elif fixed_point_passes(desc, result, b.config) != ok:
             raise Replan("descriptor %d is near the threshold: the fixed-point decoder disagrees"
                          % job.line)
         if job.expect_pass is not None and mode != "RETX" and ok != job.expect_pass:
@@ -842,11 +1036,44 @@ def fixed_point_passes(desc, result, config):
     return coding.crc_ok(coding.payload_of_blocks(blocks, seg), tables.crc_poly_a())
 
 
-def make_case(name, seed, encode=False, wide=False, any_beat=False):
+def fixed_point_outcomes(desc, buffers, config, scales):
+    """TB outcome and CB_CRC_OK of the decoder arithmetic on the combined values of each code
+    block scaled by each of scales, rounded half to even and saturated."""
+    seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
+    blocks = [[] for _ in scales]
+    masks = [0 for _ in scales]
+    all_zero = False
+    for r, (k, values) in enumerate(zip(seg.sizes, buffers)):
+        if not values.any():
+            all_zero = True
+            for each in blocks:
+                each.append(np.zeros(k, dtype=np.uint8))
+            continue
+        rows = np.stack([coding.saturate(np.round(values * scale)) for scale in scales])
+        f1, f2 = tables.qpp_params(k)
+        decoded = tdec_fixed.decode(rows[:, 0], rows[:, 1], rows[:, 2], f1, f2,
+                                    cap=config.iterations, scale=config.ext_scale_eighths,
+                                    early_stop=config.early_stop,
+                                    filler=seg.filler if r == 0 else 0,
+                                    multi_block=seg.num_cb > 1)
+        hard = np.asarray(decoded.hard)
+        for index in range(len(scales)):
+            blocks[index].append(hard[index, :k])
+            if decoded.crc_ok[index]:
+                masks[index] |= 1 << r
+    outcomes = []
+    for index in range(len(scales)):
+        payload = coding.payload_of_blocks(blocks[index], seg)
+        tb_ok = coding.crc_ok(payload, tables.crc_poly_a()) and not all_zero
+        outcomes.append((bool(tb_ok), masks[index]))
+    return outcomes
+
+
+def make_case(name, seed, encode=False, wide=False, any_beat=False, full=False):
     note = ""
     for attempt in range(8):
         planner = Planner(name, seed * 1000 + attempt if attempt else seed, encode, wide,
-                          any_beat)
+                          any_beat, full)
         try:
             planner.plan()
             planner.build()
@@ -872,8 +1099,8 @@ def write_case(planner, folder):
 
 
 def write_named(name, folder):
-    """random_<seed>, random_enc_<seed>, random_wide_<seed>, random_wide_mid_<seed> and the
-    directed encode cases."""
+    """random_<seed>, random_enc_<seed>, random_wide_<seed>, random_wide_mid_<seed>,
+    random_full_<seed> and the directed encode cases."""
     parts = name.split("_")
     try:
         seed = int(parts[-1])
@@ -887,6 +1114,8 @@ def write_named(name, folder):
         write_case(make_case(name, seed, wide=True), folder)
     elif seed is not None and parts[:-1] == ["random", "wide", "mid"]:
         write_case(make_case(name, seed, wide=True, any_beat=True), folder)
+    elif seed is not None and parts[:-1] == ["random", "full"]:
+        write_case(make_case(name, seed, full=True), folder)
     else:
         import enccase
         enccase.write_named(name, folder)
