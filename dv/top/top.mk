@@ -105,8 +105,10 @@ SEEDS ?= 1 2 3 4 5 48 50 7 8 9 10 11 12
 ENC_SEEDS ?= 2 3 4
 WIDE_SEEDS ?= 16 1 2
 WIDE_MID_SEEDS ?= 1 2
+FULL_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 13 14 30 45
 SEED_TESTS = $(addprefix random_,$(SEEDS)) $(addprefix random_enc_,$(ENC_SEEDS)) \
-  $(addprefix random_wide_,$(WIDE_SEEDS)) $(addprefix random_wide_mid_,$(WIDE_MID_SEEDS))
+  $(addprefix random_wide_,$(WIDE_SEEDS)) $(addprefix random_wide_mid_,$(WIDE_MID_SEEDS)) \
+  $(addprefix random_full_,$(FULL_SEEDS))
 
 .PHONY: seeds
 
