@@ -80,7 +80,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make top T=<name>` | one case of `dv/top/tests.txt` or `T=random_<seed>`; `T=<case> NAME=<test> PLUSARGS=...` for other arguments | 10 s to 3 minutes a directed case | top-level simulator |
 | `make top-build` | both top-level simulators (`top_build_default`, `top_build_reduced` build one) | about 7 minutes | Verilator |
 | `make top_selftest`, `make top_all` | the testbench against its stand-in (three clean runs, eleven planted faults); every case in turn without the runner | not timed | top-level simulator |
-| `make seeds` | the random seeds outside `make test` (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`) under `make -j` | not timed | top-level simulator |
+| `make seeds` | the random seeds outside `make test` (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`, `FULL_SEEDS`) under `make -j` | not timed | top-level simulator |
 | `make coverage` | every check of `make test` on instrumented builds, then each RTL folder against the targets; `make coverage-report` prints the report again with the uncovered lines | 41.6 minutes (`JOBS=8`), 60.7 (`JOBS=2`) | Verilator, Python |
 | `make formal` | every proof and the broken copies that must fail | 10.2 minutes (`JOBS=8`), 14.6 (`JOBS=2`) | SymbiYosys, Bitwuzla, Yices, ABC |
 | `make -C dv/formal <proof>` | one proof or broken copy; `sim` and `lint` run and build the concurrent forms | 1 s to 4.6 minutes | as `make formal` |
@@ -202,9 +202,14 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   since changed. The coverage data of `random_1` to `_5`, `_48`, `_50`, `random_enc_2` and
   `random_wide_16` add nothing to the tests in CI.
 - Random traffic does not compare RETX of jobs aborted in flight, because the model cannot tell how
-  far they got, and never draws caps of 1 or 2, negative `TOFF`, rings under 32 entries, 9 to 32 code
-  blocks, SNR below 30 dB, parity injection, the watchdog, overrun, underrun, lost markers, muting,
-  resets or DECERR (reference model, Limitations).
+  far they got. `random_full_<seed>` draws caps of 1 and 2, negative `TOFF`, rings of 2 to 16
+  entries, jobs of 9 to 32 code blocks and carrier SNR from 14 to 30 dB; random_full_1 to _14, _30
+  and _45 passed once. Below 30 dB a job is kept only when the fixed-point decoder gives the model's
+  result at 0.7 and 1.4 times its soft values, so the exact comparison there rests on an estimated
+  margin. MAX_ITER is compared only without early stop, negative `TOFF` reaches a passing job in 7
+  of those 16 seeds and a passing job of more than eight code blocks only in random_full_12. No
+  random family draws parity injection, the watchdog, overrun, underrun, lost markers, muting,
+  resets or DECERR (reference model, Random traffic).
 - Coincidences the ports cannot time are checked elsewhere: `abort_admission` checks the jobs either
   side of the abort cycle, a `PARITY_INJECT` write in a store cycle runs in the unit tests of
   mh_regs, mh_rrec and mh_tdec, which find the store cycle from the memory's own report of the
