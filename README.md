@@ -52,7 +52,7 @@ reference model and decoder performance notes in `dv/`. Software uses `sw/mh_bdm
   payload and internal valid/ready handshake is held until ready or the job's kill, with an
   assertion on each handshake in `mh_bdm`. Arrays above 4,096 bits sit behind RAM wrappers whose
   models behave like their macros.
-- **Verification.** 20 unit tests and 65 top-level cases, the latter written by the reference model
+- **Verification.** 21 unit tests and 66 top-level cases, the latter written by the reference model
   (`dv/model/mkcase.py`) and run against a memory with 120 cycles of latency, random traffic on fixed
   seeds among them, with proofs, protocol models, 159 mutants and gate-level runs on 14 netlists.
 
