@@ -239,7 +239,7 @@ The rows come from these reviews:
      - Random traffic, seed 48: a job completes 5,451 cycles after its carrier abort, above the 4,000-cycle bound, in a run where the completion ring halted once after repeated completion write errors.
      - serious
      - A job killed while it is offered to mh_chest and mh_rrec is withdrawn from the offer in the cycle its kill goes out, as an encode offer is. The slot is locked only while its record is read and in a cycle in which a unit takes it, so a unit still sees a kill at least two cycles after taking the job. The ring halt came about 309,000 cycles before the abort and played no part: mh_rrec takes a job only after it has accumulated its current one, and the kill of the offered job waited 5,436 cycles for that hand-over.
-     - ``make top T=random_48`` (in ``make seeds``, outside ``make test``; recovery 16 cycles on RTL that has since changed), assertion ``a_withdraw_with_kill`` in every test, ``make -C dv/formal ctl_bound`` (kill stage bound proved with the withdrawal), ``make unit T=ctl`` (an offer withdrawn on either side, and a kill swept across the cycle in which a held offer is taken)
+     - ``make top T=random_48`` (in ``make seeds``, outside ``make test``), assertion ``a_withdraw_with_kill`` in every test, ``make -C dv/formal ctl_bound`` (kill stage bound proved with the withdrawal), ``make unit T=ctl`` (an offer withdrawn on either side, and a kill swept across the cycle in which a held offer is taken)
    * - C14
      - Random traffic, seed 50: a job expected to end LATE by its deadline completes ABORTED by a carrier abort, 6,464 cycles after its post.
      - minor
@@ -249,7 +249,7 @@ The rows come from these reviews:
      - A RETX job aborted just after its first code block had been combined and written back completes ABORTED with RETX set, but 11,392 cycles after the abort, above the 4,000-cycle bound and about as late as without the abort.
      - serious
      - The kill reached mh_tdec in the cycle in which it started the killed job's next block, and the block was started and decoded to the end. A kill in the start cycle releases the block's buffer, as an earlier kill does, and in the setup state the kill is compared with the header in the block's buffer, because the decoder loads its own header copy only at the end of that state. mh_crc's own part is row C17.
-     - ``make top T=abort_retx_combined`` (recovery 698 cycles on RTL that has since changed), assertion ``a_kill_stops_block`` in ``mh_tdec``, ``make unit T=tdec``
+     - ``make top T=abort_retx_combined`` (recovery 698 cycles), assertion ``a_kill_stops_block`` in ``mh_tdec``, ``make unit T=tdec``
    * - C16
      - A build of four engines decoding K = 6,144 has 48 windows per segment, but the window index of the sequencer, the QPP seed store and the boundary memory was five bits wide, so window 32 aliased window 0 in those stores and the offset flags of the half-iteration never completed (assertion ``a_all_offsets_written`` at cycle 19,433). Below 16 engines the one-read-one-write view also refused the systematic copy and the extrinsic memory (768 to 3,072 words).
      - serious

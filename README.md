@@ -115,7 +115,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Float model, K = 6,144, rate 1/3, QPSK, eight iterations | | 14.0, 8.7 and 7.1 % at 0.40, 0.42 and 0.44 dB (1,000 blocks a point, seed 1), so 10 % at about 0.42 dB; the 0.43 dB of `make bler-rtl` comes from the fit (seeds 201 to 203) in the decoder performance notes, Operating point | `make bler-model` |
 | Encoder, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 cycles a block | 3,085 | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst 193,273 cycles (0.484 ms) with early stop, 332,787 (0.833 ms) without; 12 job slots at every loaded boundary, other queues 0 | `make fullload` |
-| Recovery after an event that ends a job, from the event (parity, watchdog and cap from the unit's own flag) | at most 4,000 cycles | worst 923 (abort during the output write); parity 199, 73 and 12 (staging, decoder input, extrinsic); watchdog 39; output write error 16, and 16 to 792 with two or three code blocks; cap at most 162; late 12 to 701; RETX aborted after its first combined block 698; random in-flight aborts 16 to 1,118 (`random_14`, on RTL that has since changed) | `make top T=<case>` |
+| Recovery after an event that ends a job, from the event (parity, watchdog and cap from the unit's own flag) | at most 4,000 cycles | worst 933 (in-flight aborts of `random_14`); 923 for an abort during the output write; parity 199, 73 and 12 (staging, decoder input, extrinsic); watchdog 39; output write error 16, and 16 to 792 with two or three code blocks; cap at most 162; late 12 to 701; RETX aborted after its first combined block 698 | `make top T=<case>` |
 | Output write error on the first of three bursts, K = 6,144, two code blocks | completion within 4,000 cycles | kill request 1 cycle after the error response, no burst issued from that cycle, slot free 40 cycles after the error (kill 37 cycles after the request) | `make unit T=crc` |
 | Delay added by a HARQ read or write-back error | at most 4,000 cycles | at most 1,018 (`retx_after_fetch_flush`) | `make top T=<case>` |
 | Kill wait at 64 slots, 64 jobs aborted while stale jobs refill the low slots | at most 80 cycles | 70 (slot 63, six refill kills ahead); with a 120-cycle memory the last of 64 completions 2,040 cycles after the abort | `make unit T=ctl` |
