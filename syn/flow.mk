@@ -58,7 +58,9 @@ ASAP7_MODELS := $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
 ASAP7_MODELS_VERILATOR := $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_MODELS)) $(ASAP7_CELLS)/dff.v \
   dv/gls/seq_cells.v
 MH_PKGS = $(shell sed -n 's/^-f //p' rtl/mh.f | xargs cat | grep '_pkg\.sv$$')
-GLS_VFLAGS := $(filter-out -j 4,$(VFLAGS)) -j 2
+# The C++ of a netlist is compiled without optimization, because at -O1 one file of a large netlist
+# takes the compiler several gigabytes.
+GLS_VFLAGS := $(filter-out -j 4,$(VFLAGS)) -j 2 -CFLAGS -O0
 # RTL that a unit test instantiates beside the unit
 GLS_RTL_crc := rtl/crc/mh_crc_matrix.sv
 GLS_RTL_enc := rtl/crc/mh_crc_matrix.sv
@@ -107,9 +109,7 @@ GLS_TOP_DIR := $(abspath $(BUILD))/gls/top_$(GLS_TOP_NAME)
 GLS_TOP_MODULES = $(shell sed -n 's/^module \\\?\([A-Za-z0-9_]*\).*/\1/p' $(GLS_NETLIST))
 GLS_TOP_RTL = $(filter-out $(addprefix %/,$(addsuffix .sv,$(GLS_TOP_MODULES))), \
   $(shell sed -n 's/^-f //p' rtl/mh.f | xargs cat))
-# The C++ of a netlist is compiled without optimization, because at -O1 one file of a large netlist
-# takes the compiler several gigabytes.
-GLS_TOP_VFLAGS ?= $(GLS_VFLAGS) -CFLAGS -O0
+GLS_TOP_VFLAGS ?= $(GLS_VFLAGS)
 
 gls-top: gls-top-build
 	$(MAKE) --no-print-directory gls-top-run T=$(GLS_TOP_T)
