@@ -707,7 +707,8 @@ next write, which stores the flipped parity bit and reports the store to
 mh_regs, where bit 8 clears. Because the withdrawal and the hand-over reach
 every memory in the cycle of the register write, bit 8 and the held injection
 agree in every cycle. The extrinsic memory takes the injection into its write
-register one cycle before the word is written. A withdrawal in that cycle
+register one cycle before the word is written, and an injection handed over
+in that cycle goes into the word it takes. A withdrawal alone in that cycle
 leaves the word clean, and one in the cycle of the write leaves the write with
 its flipped parity, as in the other two memories.
 
