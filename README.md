@@ -164,7 +164,7 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
   testbench draws backpressure from the shared generator in several processes. The runs of
   mh_harq (`gls-top`, before the held read request, one flip-flop and one OR term on `o_ar_valid`),
-  mh_crc (before C27) and the top-level run of mh_regs (before the `PARITY_INJECT` withdrawal) are on RTL since changed.
+  and mh_crc (before C27) are on RTL since changed.
 - Netlist runs leave out the checks of internal signals (`MH_TB_INTERNAL`), among them the fetch
   checks of mh_harq, the drain order of mh_rrec, the throughput count and five kill points of
   mh_enc, the write queue check of mh_idft and the systematic-copy fault of mh_tdec. They run in
