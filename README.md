@@ -162,9 +162,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - No top-level test runs on the whole netlist, because its 1.2 million cells would need about 23 GB
   in Verilator. The unit-test cases added with design review C30 and C31 have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
-  testbench draws backpressure from the shared generator in several processes. The runs of
-  mh_harq (`gls-top`, before the held read request, one flip-flop and one OR term on `o_ar_valid`),
-  and mh_crc (before C27) are on RTL since changed.
+  testbench draws backpressure from the shared generator in several processes. The `gls-top` runs of
+  mh_harq (before the held read request, one flip-flop and one OR term on `o_ar_valid`) and mh_crc
+  (before C27) and the netlist runs of mh_tdec (before C31) are on RTL since changed.
 - Netlist runs leave out the checks of internal signals (`MH_TB_INTERNAL`), among them the fetch
   checks of mh_harq, the drain order of mh_rrec, the throughput count and five kill points of
   mh_enc, the write queue check of mh_idft and the systematic-copy fault of mh_tdec. They run in
