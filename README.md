@@ -143,7 +143,8 @@ violation and no negative slack at either corner (synthesis notes, Layout).
 | mh_regs | reduced, 129 of 188 QPP entries, 4 of 16 seeds, one table lookup of two | not finished |
 | mh_fft | reduced, two of five stage pairs | met, +360.8 and +16.0 ps, 33,552 cells, 17 macros |
 | mh_idft | reduced, no transform stage; the six stages one by one | reduced met, +194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB; stages not finished |
-| mh_ctl, mh_demap, mh_enc | reduced: 16 of 64 job slots, two of eight LLR lanes, 16-word turbo buffers | not finished (mh_ctl stopped) |
+| mh_demap | reduced, two of eight LLR lanes | met, +436.1 and +27.2 ps, 33,592 cells |
+| mh_ctl, mh_enc | reduced: 16 of 64 job slots, 16-word turbo buffers | not finished |
 | mh_chest | three parts one by one | mh_chest_stream met, +653.5 and +22.2 ps, 17,383 cells; mh_chest_est and mh_chest_store not finished |
 | mh_tdec | five sub-modules one by one, memories of the 16-engine build | all met: mh_tdec_input +227.1 and +19.0 ps, 5,843 cells, 12 macros; mh_tdec_setup +1,002.9 and +12.7 ps, 3,561 cells; mh_tdec_seq (four lanes) +363.7 and +12.1 ps, 26,676 cells; mh_tdec_hard (one lane) +448.9 and +27.9 ps, 22,682 cells; mh_tdec_core (two lanes) +174.9 and +25.3 ps, 48,691 cells, 15 macros, on RTL before its `PARITY_INJECT` withdrawal input |
 
