@@ -138,7 +138,7 @@ violation and no negative slack at either corner (synthesis notes, Layout).
 |---|---|---|
 | mh_bus, mh_eq | whole | met: +718.5 and +7.9 ps, 7,526 cells; +629.5 and +1.6 ps, 43,636 cells |
 | mh_harq | whole | met, +309.5 and +9.8 ps, 42,872 cells, 13 macros, on RTL before the held read request |
-| mh_crc | whole | met, +199.6 and +15.5 ps, 23,049 cells, 7 macros, on RTL before output write errors became kills; a rerun was stopped unfinished |
+| mh_crc | whole | met, +151.2 and +17.7 ps, 23,818 cells, 7 macros |
 | mh_ingress, mh_rrec | whole | not finished |
 | mh_regs | reduced, 129 of 188 QPP entries, 4 of 16 seeds, one table lookup of two | not finished |
 | mh_fft | reduced, two of five stage pairs | met, +360.8 and +16.0 ps, 33,552 cells, 17 macros |
