@@ -146,7 +146,7 @@ violation and no negative slack at either corner (synthesis notes, Layout).
 | mh_demap | reduced, two of eight LLR lanes | met, +436.1 and +27.2 ps, 33,592 cells |
 | mh_ctl, mh_enc | reduced: 16 of 64 job slots, 16-word turbo buffers | not finished |
 | mh_chest | three parts one by one | mh_chest_stream met, +653.5 and +22.2 ps, 17,383 cells; mh_chest_est and mh_chest_store not finished |
-| mh_tdec | five sub-modules one by one, memories of the 16-engine build | all met: mh_tdec_input +227.1 and +19.0 ps, 5,843 cells, 12 macros; mh_tdec_setup +1,002.9 and +12.7 ps, 3,561 cells; mh_tdec_seq (four lanes) +363.7 and +12.1 ps, 26,676 cells; mh_tdec_hard (one lane) +448.9 and +27.9 ps, 22,682 cells; mh_tdec_core (two lanes) +174.9 and +25.3 ps, 48,691 cells, 15 macros, on RTL before its `PARITY_INJECT` withdrawal input |
+| mh_tdec | five sub-modules one by one, memories of the 16-engine build | all met: mh_tdec_input +227.1 and +19.0 ps, 5,843 cells, 12 macros; mh_tdec_setup +1,002.9 and +12.7 ps, 3,561 cells; mh_tdec_seq (four lanes) +363.7 and +12.1 ps, 26,676 cells; mh_tdec_hard (one lane) +448.9 and +27.9 ps, 22,682 cells; mh_tdec_core (two lanes) +174.9 and +25.3 ps, 48,691 cells, 15 macros, on RTL before design review C23 and C31 |
 
 ## Known issues
 
@@ -156,10 +156,13 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish. `make synth-whole` linked the mh_tdec netlist of the RTL before design review C31 (one
   term of the extrinsic injection take), as do the netlist runs of mh_tdec.
-- Layout is unfinished (table above), because detailed routing takes half an hour to 3.5 hours for
-  5,000 to 45,000 cells and memory in proportion to the die area (19 GB for the 57,000 µm² core of
-  the reduced mh_idft), so at most two routes run side by side here. The mh_ctl run and the mh_crc
-  rerun were stopped to leave the machine to the gate-level runs.
+- Layout is unfinished (table above): mh_ingress, mh_rrec, the reduced mh_regs, mh_ctl and mh_enc,
+  mh_chest_est, mh_chest_store and the six mh_idft stages have no finished layout, and mh_harq and
+  mh_tdec_core are laid out on older RTL. Detailed routing takes half an hour to 3.5 hours for
+  5,000 to 45,000 cells here, with memory in proportion to the die area (19 GB for the 57,000 µm²
+  core of the reduced mh_idft), so at most two routes run side by side, and a route beside other
+  large jobs can be ended by the out-of-memory killer (mh_crc and mh_demap were, and were continued
+  from their global routing).
 - No top-level test runs on the whole netlist, because its 1.2 million cells would need about 23 GB
   in Verilator. The unit-test cases added with design review C30 and C31 have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
