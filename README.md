@@ -123,13 +123,13 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (127 drawn, 22 chosen, 10 restored): 139 caught, 20 proved equivalent (5 eqy, 8 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
-| Coverage | 90 % of lines and branches a unit, every cover point | 100 % in every RTL folder but mh_rrec lines 99.8 % (586 of 587); 86 of 86 cover points; 87 tests passed | `make coverage` |
+| Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 88 tests passed, `idft_empty` failed as listed | `make coverage` |
 | Unit timing, ASAP7 slow corner, before placement | 2.504 ns | all met; mh_enc +255 ps (104,233 cells), mh_ingress +368, mh_ctl +378 (108,389 cells), mh_tdec +395 (284,104 cells, 26,943 flip-flops, 277 macros), mh_rrec +452, mh_regs +461, mh_idft +521 (338,065 cells, 40,501 flip-flops, 40 macros), mh_crc +607 (20,227 cells) | `make synth UNIT=<module>` |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +483 ps (in mh_rrec), into mh_ctl +556, into mh_idft +1,249, no failing endpoint; 1,334,992 cells, 154,245 flip-flops, 479 macros, 623,426 µm²; unbuffered reset +219 ps; mh_tdec netlist before design review C31 | `make synth-whole` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 3 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
-| `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 61 minutes (3,642 s, 140 processor minutes), other work on the other six cores | `.ci/run` |
-| `.ci/run`, eight cores (`JOBS=8`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 42 minutes (2,500 s, 155 processor minutes), beside gate-level builds of mh_enc and mh_regs for its first half | `.ci/run` |
+| `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 61 minutes (3,642 s, 140 processor minutes) without `random_full_12`, `idft_empty` and the unit and proof cases of design review C30 and C31 and of the overwritten-subframe bound; with them, 94 minutes (5,657 s, 160 processor minutes) on two to three cores shared with two layouts and netlist runs, not a clean figure | `.ci/run` |
+| `.ci/run`, eight cores (`JOBS=8`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 42 minutes (2,500 s, 155 processor minutes) beside gate-level builds, without the cases named in the row above | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow. "Met" means every net routed, no DRC
 violation and no negative slack at either corner (synthesis notes, Layout).
@@ -249,5 +249,6 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - The encoder selects about 11.6 bits a cycle, so a K = 6,144 block of more than about 70,000 bits
   takes over 6,144 cycles (worked out, not measured). No legal job has E_r equal to the circular
   buffer, so that case is untested.
-- `.ci/run` takes 61 minutes on two cores, within 75 but twice the half hour aimed at, and 42 on
-  eight shared cores. `make bler-rtl` and `make fullload` stay outside CI for their run time.
+- `.ci/run` took 61 minutes on two cores, within 75 but twice the half hour aimed at, and 42 on
+  eight shared cores, before the latest test cases (about 20 processor minutes more). With them it
+  has run only on shared cores (94 minutes), so its two-core time is not measured. `make bler-rtl` and `make fullload` stay outside CI for their run time.
