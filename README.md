@@ -124,7 +124,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (127 drawn, 22 chosen, 10 restored): 139 caught, 20 proved equivalent (5 eqy, 8 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 88 tests passed, `idft_empty` failed as listed | `make coverage` |
-| Unit timing, ASAP7 slow corner, before placement | 2.504 ns | all met; mh_enc +255 ps (104,233 cells), mh_ingress +368, mh_ctl +378 (108,389 cells), mh_tdec +395 (284,104 cells, 26,943 flip-flops, 277 macros), mh_rrec +452, mh_regs +461, mh_idft +521 (338,065 cells, 40,501 flip-flops, 40 macros), mh_crc +607 (20,227 cells) | `make synth UNIT=<module>` |
+| Unit timing, ASAP7 slow corner, before placement | 2.504 ns | all met; mh_enc +255 ps (104,233 cells), mh_ingress +368, mh_ctl +378 (108,389 cells), mh_tdec +387 (285,380 cells, 26,943 flip-flops, 277 macros), mh_rrec +452, mh_regs +461, mh_idft +521 (338,065 cells, 40,501 flip-flops, 40 macros), mh_crc +607 (20,227 cells) | `make synth UNIT=<module>` |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +483 ps (in mh_rrec), into mh_ctl +556, into mh_idft +1,249, no failing endpoint; 1,334,992 cells, 154,245 flip-flops, 479 macros, 623,426 µm²; unbuffered reset +219 ps; mh_tdec netlist before design review C31 | `make synth-whole` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 3 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
