@@ -90,7 +90,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make bler-rtl` | the RTL decoder over 300 blocks at 0.43 dB; fails above 45 block errors | 4 minutes idle, 14 loaded | Verilator, Python |
 | `make fullload` | four carriers at 64QAM for eight subframes, early stop on and off | 12 minutes (`FULL_WORKERS=4`), 61 loaded | top-level simulator |
 | `make synth UNIT=<module>` | unit synthesis and slow-corner timing (`MH_REDUCED=1` for the layout's reduction; `make -f syn/synth.mk synth-netlist`, `synth-libs` or `synth-timing` runs one step); flat `mh_bdm` without `UNIT`, which does not finish | 2 minutes (`mh_bus`) to 43 (`mh_idft`) | `FLOW_HOME` |
-| `make synth-whole` | the glue of `mh_bdm` (`synth-glue`) linked with the unit netlists and timed | 25 minutes, 4.7 GB in OpenSTA | `FLOW_HOME` |
+| `make synth-whole` | the glue of `mh_bdm` (`synth-glue`) linked with the unit netlists and timed | 19 to 25 minutes, 4.7 GB in OpenSTA | `FLOW_HOME` |
 | `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | half an hour to 3.5 hours, up to 19 GB | `FLOW_HOME` |
 | `make -f syn/pnr.mk pnr-report` or `pnr-clean`, `make -f syn/synth.mk synth-clean` (with `UNIT=`) | the layout summary again, or removal of a work folder | not timed | `FLOW_HOME` |
 | `make gls UNIT=<module>` | the unit test on the netlist in Verilator, then `make gls-reset`, the reset check from unknown state in Icarus | build about 2 to 15 minutes, reset check 1 s to 5.4 minutes | `FLOW_HOME`, Icarus Verilog |
@@ -125,7 +125,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (127 drawn, 22 chosen, 10 restored): 139 caught, 20 proved equivalent (5 eqy, 8 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 88 tests passed, `idft_empty` failed as listed | `make coverage` |
 | Unit timing, ASAP7 slow corner, before placement | 2.504 ns | all met; mh_enc +255 ps (104,233 cells), mh_ingress +368, mh_ctl +378 (108,389 cells), mh_tdec +387 (285,380 cells, 26,943 flip-flops, 277 macros), mh_rrec +452, mh_regs +461, mh_idft +521 (338,065 cells, 40,501 flip-flops, 40 macros), mh_crc +607 (20,227 cells) | `make synth UNIT=<module>` |
-| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +483 ps (in mh_rrec), into mh_ctl +556, into mh_idft +1,249, no failing endpoint; 1,334,992 cells, 154,245 flip-flops, 479 macros, 623,426 µm²; unbuffered reset +219 ps; mh_tdec netlist before design review C31 | `make synth-whole` |
+| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +483 ps (in mh_rrec), into mh_ctl +569, into mh_idft +1,249, no failing endpoint; 1,336,268 cells, 154,245 flip-flops, 479 macros, 623,579 µm²; unbuffered reset +219 ps | `make synth-whole` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 3 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
 | `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 61 minutes (3,642 s, 140 processor minutes) without `random_full_12`, `idft_empty` and the unit and proof cases of design review C30 and C31 and of the overwritten-subframe bound; with them, 94 minutes (5,657 s, 160 processor minutes) on two to three cores shared with two layouts and netlist runs, not a clean figure | `.ci/run` |
@@ -154,8 +154,7 @@ Release 1.0 is not claimed, because not every unit has a finished layout and the
 timed before placement only. One unit test, `idft_empty`, is listed in `dv/known_failures.txt` (see below).
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
-  finish. `make synth-whole` linked the mh_tdec netlist of the RTL before design review C31 (one
-  term of the extrinsic injection take), as do the netlist runs of mh_tdec.
+  finish.
 - Layout is unfinished (table above): mh_ingress, mh_rrec, the reduced mh_regs, mh_ctl and mh_enc,
   mh_chest_est, mh_chest_store and the six mh_idft stages have no finished layout, and mh_harq and
   mh_tdec_core are laid out on older RTL. Detailed routing takes half an hour to 3.5 hours for
