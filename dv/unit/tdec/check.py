@@ -109,12 +109,12 @@ def main():
     if cycles != sorted(cycles):
         failures.append("blocks left out of order: %s" % order)
     expected_injections = {"input": 0, "ext": 0, "sys": 0}
-    for index, block in enumerate(blocks):
+    for block in blocks:
         for memory, count in block["injections"].items():
             expected_injections[memory] += count
     seen_injections = {memory: 0 for memory in expected_injections}
     for memory in injected + list(not_injected.values()):
-        seen_injections[memory] = seen_injections.get(memory, 0) + 1
+        seen_injections[memory] += 1
     if seen_injections != expected_injections:
         failures.append("parity injections acknowledged: %s, expected %s" % (
             seen_injections, expected_injections))
