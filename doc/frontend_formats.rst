@@ -32,7 +32,8 @@ Channel estimate and noise variance
 
 mh_chest hands every data resource element to mh_eq with its channel estimate
 ``h`` and the job's noise variance in ``chest_re_t``. Both are on the scale of
-the RE store, whose unit is one least significant bit of the 12-bit FFT output.
+the RE store. A store unit is one LSB of the 12-bit FFT output, which is 2^-9
+of the unnormalized 2,048-point DFT of the symbol's derotated input samples.
 With the nominal carrier level and a unit channel, a unit-power constellation
 point arrives as about 256 store units, so ``h`` is then about 4096.
 
@@ -70,12 +71,13 @@ elements at the two edges. The noise variance is
 
    \sigma^2 = \frac{\sum |h_{LS}(n) - h_S(n)|^2}{2 \sum_n (1 - 1/L(n))}
 
-over both reference symbols, which removes the part of the noise that the
-average keeps. Channel variation inside the window adds to the estimate. The
-timing offset is ``-arg(C) * 2048/(2*pi)`` samples, with ``C`` the sum of
-``h_LS(n+1) * conj(h_LS(n))`` over both symbols. Data symbol ``l`` uses
-``H(l) = H(3) + (l - 3)/7 * (H(10) - H(3))``, with the weight rounded to 1/4096,
-which extrapolates linearly outside the reference symbols.
+The numerator sums over both reference symbols, and ``n`` in the denominator
+runs over the ``12M`` elements of one. The factor ``1 - 1/L(n)`` removes the
+part of the noise that the average keeps. Channel variation inside the window
+adds to the estimate. The timing offset is ``-arg(C) * 2048/(2*pi)`` samples,
+with ``C`` the sum of ``h_LS(n+1) * conj(h_LS(n))`` over both symbols. Data
+symbol ``l`` uses ``H(l) = H(3) + (l - 3)/7 * (H(10) - H(3))``, with the weight
+rounded to 1/4096, which extrapolates linearly outside the reference symbols.
 
 Equalizer arithmetic
 --------------------

@@ -191,8 +191,9 @@ Ingress errors:
   is enabled.
 
 Either sets its sticky bit in ``CAR_STATUS``, raises the interrupt cause and
-marks the subframe in progress bad. Every job of a bad subframe ends as
-FRONT_END_ERROR.
+marks bad the subframe whose window is in progress, or, when none is, the
+window that the same sample starts. An error outside every window marks none.
+Every job of a bad subframe ends as FRONT_END_ERROR.
 
 Air format
 ----------
@@ -418,9 +419,11 @@ A completion is one 32-byte beat.
      - ``TIME`` when the completion was queued
 
 The ``TAG`` of the descriptor is not repeated; the host matches completions by
-``DESC_INDEX``. ``DESC_INDEX`` holds the 13-bit ring index (see Rings), so its
-bits 31:29 are 0. Bits not listed in the table, and all of word 7, are written
-as 0.
+``DESC_INDEX``. The host keeps at most ``2^(n+1)`` descriptors posted whose
+completions it has not read, with ``2^n`` entries in the descriptor ring, so
+that a ``DESC_INDEX`` names one job. ``DESC_INDEX`` holds the 13-bit ring
+index (see Rings), so its bits 31:29 are 0. Bits not listed in the table, and
+all of word 7, are written as 0.
 
 The fields that carry a value depend on how the job ended. A field marked 0 is
 written as 0.
@@ -603,7 +606,8 @@ new count of five, and the other held completions keep their counts. ``RESUME``
 written while the ring is not halted has no effect. A ``RESUME`` write whose
 ``BVALID`` is first asserted in the cycle in which a fifth write of a held
 completion fails has no effect either, and the ring stays halted until the
-next ``RESUME``.
+next ``RESUME``. A write fails in the cycle in which its error response is
+taken at the master port.
 
 The base and size registers of both rings must be written before
 ``CTRL.ENABLE`` is first set after reset, with ``n`` from 1 to 12. The indices
@@ -627,10 +631,12 @@ are written in the order in which they are queued (see Rings).
 The RE store keeps the two newest subframes of each carrier. A job whose
 subframe is older than both is LATE at once. ``SUBFRAME`` is compared modulo
 1,024: a job whose subframe is 2 to 511 behind the carrier's newest is LATE,
-and one that is ahead waits. For a job that is waiting, the event that makes it
-LATE is the store of the first symbol of a newer subframe into the slots its
-subframe would use, which follows the arrival of that symbol by the FFT
-latency.
+and one that is ahead, or 512 away, waits. A job waits until the front end
+picks it for its pass, oldest subframe end first. For a job that is waiting,
+the event that makes it LATE is the store of the first symbol of a newer
+subframe into the slots its subframe would use, which follows the arrival of
+that symbol by the FFT latency. From the pick on, the RE store ends the job LATE
+only when a symbol that it reads has been overwritten.
 
 ``DEADLINE`` is compared with ``TIME`` every 64 cycles or less: the job is LATE
 once ``(TIME - DEADLINE) mod 2^32`` is from 1 to ``2^31 - 1``. A late job is
@@ -1001,10 +1007,12 @@ process at admission:
 At release, a NEW or RETX job leaves the entry VALID with its ``NDI`` and
 ``TB_SIZE``, unless the job was killed, a write-back failed or the entry was
 marked for invalidation, in which case it is EMPTY with the job's ``NDI``. A
-DISABLED job leaves it EMPTY. The process is released only after all its
-write-back responses have returned. While a NEW job owns an entry, the
-entry is EMPTY, so ``PROC_STATUS.VALID`` reads 0 from the acquire until the
-release.
+DISABLED job leaves it EMPTY with its ``NDI`` and ``TB_SIZE`` unchanged. The
+process is released only after all its write-back responses have returned. A
+NEW acquire stores the job's ``NDI`` and ``TB_SIZE`` in the entry. While a NEW
+job owns an entry, the entry is EMPTY, so ``PROC_STATUS.VALID`` reads 0 from
+the acquire until the release. An EMPTY entry keeps the ``TB_SIZE`` stored
+last, 0 after reset.
 
 Host commands in ``PROC_CMD`` act on one entry:
 
@@ -1398,6 +1406,9 @@ Concurrent requests
   before the write may complete LATE or ABORTED, because the deadline sweep
   registers a passed deadline up to that late. A job whose deadline passed
   earlier completes LATE.
+* A written value is in the register from the second cycle after the cycle
+  in which the write is taken, so ``o_irq`` follows a write of
+  ``IRQ_STATUS`` or ``IRQ_ENABLE`` from the third cycle after it.
 * A read and a write of one register: a read whose address is taken in the
   same cycle as the write's address and data, or earlier, returns the value
   before the write, and a read taken in a later cycle returns the value after
@@ -1427,8 +1438,9 @@ Concurrent requests
   then applies as above, so a written 1 arms a new injection.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
   fetch. It must stay below ``2^(n+1)`` and at most the ring size ahead of
-  ``DESC_CONS``. Other values are not checked and make the block read entries
-  that were not posted.
+  ``DESC_CONS``. The host keeps at most ``2^(n+1)`` descriptors posted whose
+  completions it has not read (Completion). Other values are not checked and
+  make the block read entries that were not posted.
 * ``CPL_CONS`` may be written at any time and frees entries at once. It must
   stay below ``2^(n+1)`` and move forward only over entries up to
   ``CPL_PROD``. Other values are not checked, and the block may then write
