@@ -8,9 +8,7 @@ module mh_ram_1r1w #(
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ WIDTH-1:0] i_wmask = '1,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata

@@ -7,6 +7,7 @@ module mh_ram_check #(
     input  logic              i_clk,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
+    // the write mask counts only when MASK is set
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ WIDTH-1:0] i_wmask = '1,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,6 +46,7 @@ module mh_ram_check #(
 
   // a fresh value after every read of a word never written
 `ifdef VERILATOR
+  // random data is drawn 32 bits at a time, and the bits above WIDTH are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CHUNKS*32-1:0] unknown_r;
   /* verilator lint_on UNUSEDSIGNAL */

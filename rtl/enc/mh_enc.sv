@@ -47,6 +47,7 @@ module mh_enc
     output logic                                         o_w_last,
     input  logic                                         i_b_valid,
     input  logic      [            1:0]                  i_b_resp,
+    // write responses are matched by order as well
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [   REQ_ID_W-1:0]                  i_b_id
     /* verilator lint_on UNUSEDSIGNAL */

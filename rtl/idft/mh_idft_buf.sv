@@ -134,9 +134,7 @@ module mh_idft_buf
   logic size_valid;
   logic size_pop;
   logic [6:0] size_head;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [D_CNT_W-1:0] size_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mh_fifo #(
       .WIDTH(7),
@@ -162,9 +160,6 @@ module mh_idft_buf
   logic [T_W-1:0] warm_count_r;
   logic warm;
   logic [S_CNT_W-1:0] stamp_count_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [S_CNT_W-1:0] stamp_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic stamp_ready;
   logic stamp_push;
   logic stamp_pop;
@@ -174,7 +169,6 @@ module mh_idft_buf
   assign stamp_ready = (stamp_count_r != S_CNT_W'(S_DEPTH));
   assign stamp_push = wr_fire && wr_first;
   assign stamp_pop = warm && arrival_r[IDFT_DELAY-1];
-  assign stamp_count = stamp_count_r;
   assign desc_ready = size_ready && stamp_ready;
 
   always_ff @(posedge i_clk) begin
@@ -234,9 +228,7 @@ module mh_idft_buf
   logic [1:0] bank_re;
   logic [1:0] end_seen;
   queue_t q_head[2];
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Q_CNT_W-1:0] q_count[2];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < 2; b++) begin : g_queue
     mh_fifo #(

@@ -47,6 +47,7 @@ module mh_tdec_core
     return WBUF_ADDR_W'({slot, pos});
   endfunction
 
+  // the window index is cut to the depth of the boundary table
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BND_ADDR_W-1:0] bnd_addr(input logic interleaved,
                                                      input logic [WIN_IDX_W-1:0] win);
@@ -72,6 +73,7 @@ module mh_tdec_core
   assign ext_re = i_rd.valid && i_rd.use_ext;
 
   rd_ctl_t r1_r;
+  // the qpp address is not needed after the memory read
   /* verilator lint_off UNUSEDSIGNAL */
   rd_ctl_t r2_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -242,6 +244,7 @@ module mh_tdec_core
       .o_rdata(bw_rdata)
   );
 
+  // the slot, position and first-iteration flag of the delayed step are not read
   /* verilator lint_off UNUSEDSIGNAL */
   bw_ctl_t b1_r;
   /* verilator lint_on UNUSEDSIGNAL */

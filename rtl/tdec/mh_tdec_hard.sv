@@ -10,9 +10,7 @@ module mh_tdec_hard
     input  logic                    i_rst_n,
     input  logic                    i_wr_valid,
     input  logic      [        1:0] i_wr_buf,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [  OFF_W-1:0] i_wr_off,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [N_LANES-1:0] i_wr_bits,
     input  crc_mats_t               i_mats_a,
     input  crc_mats_t               i_mats_b,
@@ -106,9 +104,6 @@ module mh_tdec_hard
   logic [N_BUFS-1:0][1:0] es_waiting_r;
   es_req_t es_head;
   logic    es_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ES_DEPTH+1)-1:0] es_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mh_fifo #(
       .WIDTH($bits(es_req_t)),
@@ -122,7 +117,10 @@ module mh_tdec_hard
       .o_valid(es_valid),
       .i_ready(es_pop),
       .o_data (es_head),
-      .o_count(es_count)
+      // the fill level is not needed, a_es_room checks that the queue never overflows
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // output geometry is held for the whole read, the checks use the decoding block's
@@ -138,9 +136,7 @@ module mh_tdec_hard
   logic                  scan_out_r;
   logic [           1:0] scan_buf_r;
   logic [    HALF_W-1:0] scan_half_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [       K_W-1:0] scan_k_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  scan_half_step_r;
   logic [     OFF_W-1:0] scan_m_r;
   logic                  scan_tb_crc_r;
   logic [       K_W-1:0] scan_filler_r;
@@ -218,7 +214,7 @@ module mh_tdec_hard
       scan_out_r <= scan_start_out;
       scan_buf_r <= buf_idx;
       scan_half_r <= es_head.half;
-      scan_k_r <= scan_start_out ? out_k_r : i_k;
+      scan_half_step_r <= scan_start_out ? out_k_r[3] : i_k[3];
       scan_m_r <= scan_start_out ? out_m_r : i_m;
       scan_tb_crc_r <= scan_start_out ? out_tb_crc_r : i_tb_crc;
       scan_filler_r <= scan_start_out ? out_filler_r : i_filler;
@@ -332,7 +328,7 @@ module mh_tdec_hard
       s2_word_r[n] <= emit_word[n] && !(scan_tb_crc_r && (out_base_r + K_W'(n) < scan_filler_r));
     end
     s2_last_r <= emit_last;
-    s2_half_r <= emit_last && scan_k_r[3];
+    s2_half_r <= emit_last && scan_half_step_r;
   end
 
   logic crc_zero;

@@ -64,18 +64,16 @@ module mh_tdec_qpp
   endfunction
 
   // ascending recursion over one segment, keeps the window tops
-  logic                      up_active_r;
-  logic      [    OFF_W-1:0] up_t_r;
-  qpp_addr_t                 up_pi_r;
-  qpp_addr_t                 up_g_r;
-  qpp_addr_t                 up_g_prev_r;
-  logic                      up_top;
-  qpp_seed_t                 seed_r      [N_WIN_MAX];
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [WIN_IDX_W-1:0] up_win;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   up_active_r;
+  logic      [ OFF_W-1:0] up_t_r;
+  qpp_addr_t              up_pi_r;
+  qpp_addr_t              up_g_r;
+  qpp_addr_t              up_g_prev_r;
+  logic                   up_top;
+  qpp_seed_t              seed_r      [N_WIN_MAX];
+  logic      [SEED_W-1:0] up_win;
 
-  assign up_win = WIN_IDX_W'(up_t_r >> WIN_W);
+  assign up_win = SEED_W'(up_t_r >> WIN_W);
   assign up_top = up_active_r && ((up_t_r[WIN_W-1:0] == '1) || (up_t_r == m_r - 1'b1));
 
   always_ff @(posedge i_clk) begin
@@ -99,7 +97,7 @@ module mh_tdec_qpp
       up_g_r <= addr_add(up_g_r, step_r, m_r, mask_r);
       up_g_prev_r <= up_g_r;
     end
-    if (up_top) seed_r[SEED_W'(up_win)] <= '{pi: up_pi_r, g: up_g_prev_r};
+    if (up_top) seed_r[up_win] <= '{pi: up_pi_r, g: up_g_prev_r};
   end
 
   // descending recursions inside a window, for the reader and for the backward unit

@@ -25,6 +25,7 @@ module mh_tdec_seq
     output fw_ctl_t                   o_fw,
     output bw_ctl_t                   o_bw,
     output wr_ctl_t                   o_wr,
+    // only the valid, parity, offset and last-write fields of a finished write are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wr_ctl_t                   i_wr_done
     /* verilator lint_on UNUSEDSIGNAL */
@@ -254,6 +255,7 @@ module mh_tdec_seq
   logic  [SEQ_W-1:0] fw_seq_r;
   logic  [      1:0] fw_slot_r;
   logic  [WIN_W-1:0] fw_pos_r;
+  // the buffer, half-iteration and last-window fields are not used by the forward unit
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t             fw_desc_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -385,6 +387,7 @@ module mh_tdec_seq
   qpp_addr_t             qpp_bw_addr;
   logic                  b1_valid_r;
   logic                  b1_bottom_r;
+  // only the buffer, half-iteration, interleaving and last-window fields are needed at the write
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t                 b1_desc_r;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -414,13 +414,13 @@ module tb_idft;
       reset_busy_check = 1;
 `ifdef MH_TB_INTERNAL
       reset_arrival = int'(dut.g_stage[0].u_stage.u_buf.stamp_push);
-      reset_stamps[0] = int'(dut.g_stage[0].u_stage.u_buf.stamp_count);
-      reset_stamps[1] = int'(dut.g_stage[1].u_stage.u_buf.stamp_count);
-      reset_stamps[2] = int'(dut.g_stage[2].u_stage.u_buf.stamp_count);
-      reset_stamps[3] = int'(dut.g_stage[3].u_stage.u_buf.stamp_count);
-      reset_stamps[4] = int'(dut.g_stage[4].u_stage.u_buf.stamp_count);
-      reset_stamps[5] = int'(dut.g_stage[5].u_stage.u_buf.stamp_count);
-      reset_stamps[BUFFERS-1] = int'(dut.u_out.u_buf.stamp_count);
+      reset_stamps[0] = int'(dut.g_stage[0].u_stage.u_buf.stamp_count_r);
+      reset_stamps[1] = int'(dut.g_stage[1].u_stage.u_buf.stamp_count_r);
+      reset_stamps[2] = int'(dut.g_stage[2].u_stage.u_buf.stamp_count_r);
+      reset_stamps[3] = int'(dut.g_stage[3].u_stage.u_buf.stamp_count_r);
+      reset_stamps[4] = int'(dut.g_stage[4].u_stage.u_buf.stamp_count_r);
+      reset_stamps[5] = int'(dut.g_stage[5].u_stage.u_buf.stamp_count_r);
+      reset_stamps[BUFFERS-1] = int'(dut.u_out.u_buf.stamp_count_r);
 `endif
     end
   end
@@ -988,14 +988,14 @@ module tb_idft;
 
   for (genvar k = 0; k < BUFFERS - 1; k++) begin : g_stamp_probe
     always @(posedge clk) begin
-      if (rst_n && int'(dut.g_stage[k].u_stage.u_buf.stamp_count) > stamp_peak[k])
-        stamp_peak[k] = int'(dut.g_stage[k].u_stage.u_buf.stamp_count);
+      if (rst_n && int'(dut.g_stage[k].u_stage.u_buf.stamp_count_r) > stamp_peak[k])
+        stamp_peak[k] = int'(dut.g_stage[k].u_stage.u_buf.stamp_count_r);
     end
   end
 
   always @(posedge clk) begin
-    if (rst_n && int'(dut.u_out.u_buf.stamp_count) > stamp_peak[BUFFERS-1])
-      stamp_peak[BUFFERS-1] = int'(dut.u_out.u_buf.stamp_count);
+    if (rst_n && int'(dut.u_out.u_buf.stamp_count_r) > stamp_peak[BUFFERS-1])
+      stamp_peak[BUFFERS-1] = int'(dut.u_out.u_buf.stamp_count_r);
   end
 
   // Every buffer reads a symbol no earlier than STAMP_WAIT cycles after its first element was
