@@ -475,6 +475,16 @@ package mh_pkg;
     logic [K_W-1:0] f2;
   } qpp_t;
 
+  // qpp entry reduction modulo K, restoring, from the multiple K << 7 down to K. Entries hold
+  // up to 13 bits and K is at least 40, so the quotient is below 2^8.
+  localparam int QPP_REDUCE_STEPS = 8;
+  localparam int QPP_MULT_W = K_W + QPP_REDUCE_STEPS - 1;
+
+  function automatic logic [K_W-1:0] qpp_reduce_step(input logic [K_W-1:0] f,
+                                                     input logic [QPP_MULT_W-1:0] multiple);
+    return (QPP_MULT_W'(f) >= multiple) ? K_W'(QPP_MULT_W'(f) - multiple) : f;
+  endfunction
+
   // block size of table index i
   function automatic logic [K_W-1:0] k_of_idx(input logic [K_IDX_W-1:0] idx);
     logic [K_W-1:0] k;

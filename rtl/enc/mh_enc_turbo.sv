@@ -34,6 +34,7 @@ module mh_enc_turbo
   typedef enum logic [2:0] {
     E_IDLE,
     E_LOOKUP,
+    E_REDUCE,
     E_SETUP,
     E_RUN,
     E_FLUSH,
@@ -216,6 +217,9 @@ module mh_enc_turbo
   assign token = (pair_r < pairs_r) ? T_DATA : ((pair_r == pairs_r) ? T_TAIL0 : T_TAIL1);
   assign nat_read = (pair_r[2:0] == 3'd0) && (token == T_DATA);
 
+  // multiple of K for the entry reduction, K << 7 down to K
+  logic [QPP_MULT_W-1:0] multiple_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= E_IDLE;
@@ -237,7 +241,10 @@ module mh_enc_turbo
         end
         E_LOOKUP: begin
           count_r <= count_r + 1'b1;
-          if (count_r == 2'(LOOKUP_CYCLES - 1)) begin
+          if (count_r == 2'(LOOKUP_CYCLES - 1)) state_r <= E_REDUCE;
+        end
+        E_REDUCE: begin
+          if (multiple_r == QPP_MULT_W'(cur_r.k)) begin
             state_r <= E_SETUP;
             count_r <= '0;
           end
@@ -269,6 +276,12 @@ module mh_enc_turbo
       E_LOOKUP: begin
         f1_r <= i_qpp.f1;
         f2_r <= i_qpp.f2;
+        multiple_r <= QPP_MULT_W'(cur_r.k) << (QPP_REDUCE_STEPS - 1);
+      end
+      E_REDUCE: begin
+        f1_r <= qpp_reduce_step(f1_r, multiple_r);
+        f2_r <= qpp_reduce_step(f2_r, multiple_r);
+        multiple_r <= multiple_r >> 1;
       end
       E_SETUP: begin
         case (count_r)

@@ -7,6 +7,7 @@ module mh_tdec_setup
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     input  logic                                i_blk_valid,
+    // setup reads only the block size and its table index from the header
     /* verilator lint_off UNUSEDSIGNAL */
     input  cb_hdr_t                             i_blk_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,11 +26,12 @@ module mh_tdec_setup
 );
 
   localparam int DIV_STEPS = LANE_W;
-  localparam int STEP_W = $clog2(DIV_STEPS + 4);
+  localparam int STEP_W = $clog2(QPP_REDUCE_STEPS + 2);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     S_IDLE,
     S_TABLE,
+    S_REDUCE,
     S_DIVIDE,
     S_DONE
   } state_e;
@@ -58,6 +60,9 @@ module mh_tdec_setup
   assign bit_pos = LANE_W'(DIV_STEPS - 1) - LANE_W'(step_r);
   assign divisor = (K_W + LANE_W)'(m_r) << bit_pos;
 
+  // multiple of K for the entry reduction, K << 7 down to K
+  logic [QPP_MULT_W-1:0] multiple_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
@@ -67,7 +72,14 @@ module mh_tdec_setup
         S_IDLE:  if (i_blk_valid) state_r <= S_TABLE;
         S_TABLE: begin
           step_r <= step_r + 1'b1;
-          if (step_r == STEP_W'(2)) begin
+          if (step_r == STEP_W'(1)) begin
+            state_r <= S_REDUCE;
+            step_r  <= '0;
+          end
+        end
+        S_REDUCE: begin
+          step_r <= step_r + 1'b1;
+          if (step_r == STEP_W'(QPP_REDUCE_STEPS)) begin
             state_r <= S_DIVIDE;
             step_r  <= '0;
           end
@@ -95,17 +107,24 @@ module mh_tdec_setup
         o_qpp_idx <= i_blk_hdr.k_idx;
       end
       S_TABLE: begin
-        // table read, then g(0) = f1 + f2 and the step 2*f2, both modulo K
         m_r <= OFF_W'(k_r >> lg_r);
         mask_r <= LANE_W'((1 << lg_r) - 1);
-        if (step_r == STEP_W'(1)) begin
-          f1_r <= i_qpp.f1;
-          f2_r <= i_qpp.f2;
+        f1_r <= i_qpp.f1;
+        f2_r <= i_qpp.f2;
+        multiple_r <= QPP_MULT_W'(k_r) << (QPP_REDUCE_STEPS - 1);
+      end
+      S_REDUCE: begin
+        // f1 and f2 modulo K, then g(0) = f1 + f2 and the step 2*f2, both modulo K
+        if (step_r < STEP_W'(QPP_REDUCE_STEPS)) begin
+          f1_r <= qpp_reduce_step(f1_r, multiple_r);
+          f2_r <= qpp_reduce_step(f2_r, multiple_r);
+          multiple_r <= multiple_r >> 1;
+        end else begin
+          g_rest_r <= mod_k({1'b0, f1_r} + {1'b0, f2_r}, k_r);
+          s_rest_r <= mod_k({f2_r, 1'b0}, k_r);
+          g_quot_r <= '0;
+          s_quot_r <= '0;
         end
-        g_rest_r <= mod_k({1'b0, f1_r} + {1'b0, f2_r}, k_r);
-        s_rest_r <= mod_k({f2_r, 1'b0}, k_r);
-        g_quot_r <= '0;
-        s_quot_r <= '0;
       end
       S_DIVIDE: begin
         if ((K_W + LANE_W)'(g_rest_r) >= divisor) begin

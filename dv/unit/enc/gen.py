@@ -8,12 +8,27 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import coding  # noqa: E402
 import tables  # noqa: E402
+import turbo  # noqa: E402
 
 SEED = 0x454E43
 QM = {0: 2, 1: 4, 2: 6, 3: 8}
 IN_BASE = 0x10_0000_0000
 OUT_BASE = 0x20_0000_0000
 K_PERF = 6144
+ENTRY_LIMIT = 1 << 13
+
+# table entries raised by multiples of K for the jobs of the second phase, K: (reduced entry or
+# None for the default, the multiples added to f1 and f2), "max" the largest that fits 13 bits
+RAISED = {
+    40: (None, "max", "max"),
+    256: (None, 0, "max"),
+    1024: (None, "max", 1),
+    3008: (None, 0, 1),
+    3072: (None, 1, 0),
+    3264: (None, 1, 1),
+    3328: (None, "max", "max"),
+    6144: ((263, 480), 1, 1),
+}
 
 # job kinds
 NORMAL, READ_ERROR, WRITE_ERROR, KILL, PERF = range(5)
@@ -76,6 +91,31 @@ def near_buffer_cases():
                     if below and above:
                         return below, above
     return below, above
+
+
+def raised_table():
+    table = {k: tuple(tables.qpp_params(k)) for k in tables.block_sizes()}
+    for k, (reduced, f1_multiple, f2_multiple) in RAISED.items():
+        reduced = table[k] if reduced is None else reduced
+        entry = []
+        for f, multiple in zip(reduced, (f1_multiple, f2_multiple)):
+            if multiple == "max":
+                multiple = (ENTRY_LIMIT - 1 - f) // k
+            entry.append(f + multiple * k)
+        assert tables.check_qpp(k, *reduced) and k <= max(entry) < ENTRY_LIMIT
+        assert (turbo.qpp(k, *entry) == turbo.qpp(k, *reduced)).all()
+        table[k] = tuple(entry)
+    return table
+
+
+def encode(tb_bits, qm, num_rb, rv, perm, rv_col, table):
+    """The model's transport block encode with the qpp entries of the table."""
+    seg = coding.segment(len(tb_bits), qm, num_rb)
+    out = []
+    for r, block in enumerate(coding.code_blocks(tb_bits)):
+        streams = turbo.turbo_encode(block, *table[len(block)])
+        out.append(coding.rate_match(streams, seg.e[r], rv, perm, rv_col))
+    return np.concatenate(out), seg
 
 
 def main():
@@ -146,6 +186,15 @@ def main():
     jobs.append(dict(kind=PERF, tb=6120 * 8 - 24, mod=2, m=100, rv=0))
     jobs.append(dict(kind=PERF, tb=6120 * 4 - 24, mod=3, m=100, rv=2))
 
+    # second phase, on the table with raised entries
+    table = raised_table()
+    n_main = len(jobs)
+    for tb, mod, m, rv in ((16, 0, 1, 0), (232, 0, 4, 1), (1000, 1, 10, 2), (2984, 1, 16, 0),
+                           (3000, 1, 16, 0), (6504, 0, 50, 3), (6120, 2, 50, 1),
+                           (6120 * 2 - 24, 3, 100, 2)):
+        jobs.append(dict(kind=NORMAL, tb=tb, mod=mod, m=m, rv=rv, table=table))
+    jobs.append(dict(kind=PERF, tb=6120 * 4 - 24, mod=3, m=100, rv=2, table=table))
+
     in_bytes = bytearray()
     exp_bytes = bytearray()
     lines = []
@@ -164,7 +213,10 @@ def main():
             print(f"gen: perf job {n} is not all K = {K_PERF}")
             sys.exit(1)
         bits = np.array([rng.getrandbits(1) for _ in range(tb)], dtype=np.uint8)
-        coded, _ = coding.encode_tb(bits, QM[job["mod"]], job["m"], job["rv"], perm, rv_col)
+        if "table" in job:
+            coded, _ = encode(bits, QM[job["mod"]], job["m"], job["rv"], perm, rv_col, job["table"])
+        else:
+            coded, _ = coding.encode_tb(bits, QM[job["mod"]], job["m"], job["rv"], perm, rv_col)
         tb_data = np.packbits(bits).tobytes()
         out_data = np.packbits(coded).tobytes()
         gamma = (144 * job["m"]) % seg.num_cb
@@ -196,10 +248,15 @@ def main():
         f.write(" ".join(str(p) for p in perm) + "\n")
         f.write(" ".join(str(c) for c in rv_col) + "\n")
         f.write(f"{tables.crc_poly_a()} {tables.crc_poly_b()}\n")
+    with open(os.path.join(out, "raised.txt"), "w") as f:
+        f.write(f"{len(jobs) - n_main}\n")
+        for k in sizes:
+            f.write("%d %d\n" % table[k])
     for name, data in (("in.hex", in_bytes), ("exp.hex", exp_bytes)):
         with open(os.path.join(out, name), "w") as f:
             f.write("\n".join(f"{b:02x}" for b in data) + "\n")
-    print(f"gen: {len(jobs)} jobs, {len(in_bytes)} input bytes, {len(exp_bytes)} output bytes")
+    print(f"gen: {len(jobs)} jobs, {len(jobs) - n_main} of them on the raised table, "
+          f"{len(in_bytes)} input bytes, {len(exp_bytes)} output bytes")
 
 
 if __name__ == "__main__":

@@ -73,9 +73,14 @@ module tb_enc;
   logic b_valid;
   logic [1:0] b_resp;
 
-  // tables
+  // tables, the normal one and one with entries raised by multiples of K
   int qpp_f1[N_K_SIZES];
   int qpp_f2[N_K_SIZES];
+  int normal_f1[N_K_SIZES];
+  int normal_f2[N_K_SIZES];
+  int raised_f1[N_K_SIZES];
+  int raised_f2[N_K_SIZES];
+  int n_raised;
   int poly_a;
   int poly_b;
 
@@ -473,6 +478,22 @@ module tb_enc;
     end
     code = $fscanf(fd, "%d %d", poly_a, poly_b);
     $fclose(fd);
+    normal_f1 = qpp_f1;
+    normal_f2 = qpp_f2;
+    fd = $fopen("raised.txt", "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: raised.txt missing");
+      $finish;
+    end
+    code = $fscanf(fd, "%d", n_raised);
+    for (int i = 0; i < N_K_SIZES; i++) begin
+      code = $fscanf(fd, "%d %d", raised_f1[i], raised_f2[i]);
+      if (code != 2) begin
+        $display("TEST FAILED: raised.txt line %0d unparsed", i + 2);
+        $finish;
+      end
+    end
+    $fclose(fd);
     fd   = $fopen("jobs.txt", "r");
     code = $fscanf(fd, "%d", n_jobs);
     for (int n = 0; n < n_jobs; n++) begin
@@ -524,10 +545,11 @@ module tb_enc;
     wait (mats_valid);
     @(posedge i_clk);
 
-    for (int n = 0; n < n_jobs; n++) todo.push_back(n);
+    for (int n = 0; n < n_jobs - n_raised; n++) todo.push_back(n);
     run_jobs(WATCHDOG_CYCLES);
     if (finished < todo.size()) fail($sformatf("%0d of %0d jobs finished", finished, todo.size()));
     settle();
+    raised_phase();
     check_results();
     reset_phase();
     if (errors == 0) $display("TEST PASSED");
@@ -678,10 +700,26 @@ module tb_enc;
     for (int i = 0; i < j_exp_len[n]; i++) mem.delete(j_out[n] + i);
   endtask
 
+  // the last n_raised jobs on the table with raised entries, changed while the unit is idle
+  task automatic raised_phase();
+    qpp_f1 = raised_f1;
+    qpp_f2 = raised_f2;
+    todo.delete();
+    for (int n = n_jobs - n_raised; n < n_jobs; n++) todo.push_back(n);
+    run_jobs(cycle + WATCHDOG_CYCLES);
+    if (finished < todo.size())
+      fail($sformatf("%0d of %0d jobs finished on the raised table", finished, todo.size()));
+    settle();
+    qpp_f1 = normal_f1;
+    qpp_f2 = normal_f2;
+    $display("raised phase: %0d jobs on the table with entries raised by multiples of K",
+             todo.size());
+  endtask
+
   // reset in mid-traffic, then the same jobs again from a job offered in the first cycle after
   task automatic reset_phase();
     int picked[$];
-    for (int n = 0; n < n_jobs && picked.size() < RESET_JOBS; n++)
+    for (int n = 0; n < n_jobs - n_raised && picked.size() < RESET_JOBS; n++)
       if (j_kind[n] == NORMAL && j_c[n] > 1) picked.push_back(n);
     todo = picked;
     foreach (picked[i]) forget(picked[i]);

@@ -38,6 +38,7 @@ ALONE = ("parity_ext", "kill", "timeout", "kill_last", "withdraw_ext", "rearm_ex
 TABLE_6144 = [(263, 480), (385, 384)]
 HIGH = 2.0
 N_JOB_SLOTS = 64
+ENTRY_LIMIT = 1 << 13
 
 
 def channel(d, es_n0_db, rng):
@@ -83,6 +84,36 @@ def make(name, k, es_n0_db, seed, c=1, cb=0, filler=0, early=1, cap=CAP, scale=S
         "same_slot": same_slot, "wait": barrier, "timing": timing,
         "bits": bits, "llr": llr,
     }
+
+
+def raised(k, table, f1_multiple, f2_multiple):
+    """The entry with f1 and f2 raised by multiples of K, where "max" is the largest multiple
+    that fits the 13-bit field. The model's permutation must not change."""
+    raised_entry = []
+    for f, multiple in zip(table, (f1_multiple, f2_multiple)):
+        if multiple == "max":
+            multiple = (ENTRY_LIMIT - 1 - f) // k
+        raised_entry.append(f + multiple * k)
+    assert tdec_fixed.qpp_legal(k, *table) and max(raised_entry) < ENTRY_LIMIT
+    assert (turbo.qpp(k, *raised_entry) == turbo.qpp(k, *table)).all()
+    return tuple(raised_entry)
+
+
+# table entries with f1 or f2 at or above K, (K, reduced entry or None for the default, the
+# multiples of K added to f1 and f2)
+RAISED = [
+    (40, None, "max", "max"), (40, None, "max", 0), (40, None, 0, "max"), (64, None, "max", "max"),
+    (256, None, 0, "max"), (1024, None, "max", 1), (3008, None, 0, 1), (3008, None, 2, 2),
+    (3072, None, 1, 1), (3072, None, 0, 2), (6144, (983, 5982), 1, 0),
+    (6144, TABLE_6144[0], 0, 1), (6144, TABLE_6144[1], 1, 1),
+]
+
+
+def raised_blocks(add, cases, seed):
+    for n, (k, table, f1_multiple, f2_multiple) in enumerate(cases):
+        table = tables.qpp_params(k) if table is None else table
+        entry = raised(k, table, f1_multiple, f2_multiple)
+        add(make("k%d_raised%d" % (k, n), k, -2.5 if k < 1000 else -4.0, seed + n, table=entry))
 
 
 def block_list():
@@ -134,6 +165,9 @@ def block_list():
         add(make("k%d_random" % k, k, -2.5 if k < 1000 else -4.0, 50 + n,
                  table=tdec_fixed.random_qpp(k, rng)))
 
+    # entries raised by multiples of K
+    raised_blocks(add, RAISED, 500)
+
     # a spread of the other sizes, back to back, every second one with a random table
     sizes = tables.block_sizes()
     for n, index in enumerate(range(3, len(sizes), 9)):
@@ -153,6 +187,9 @@ def block_list():
         for n in range(3):
             add(make("tput_t%d_%d" % (t, n), 6144, -4.2, 300 + 3 * t + n, early=0, full_rate=1,
                      group="6144/%d" % t, table=table))
+    for n in range(3):
+        add(make("tput_raised%d" % n, 6144, -4.2, 320 + n, early=0, full_rate=1,
+                 group="6144/raised", table=raised(6144, TABLE_6144[0], 1, 1)))
     for k in [40, 64, 136, 256, 528, 1024, 2048, 4096]:
         for n in range(3):
             add(make("cap%d_%d" % (k, n), k, -3.0, 90 + n, early=0, full_rate=1, group=str(k)))

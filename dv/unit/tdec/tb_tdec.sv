@@ -5,7 +5,7 @@ module tb_tdec
     parameter int ENGINES = N_ENGINES
 );
 
-  localparam int MAX_BLOCKS = 160;
+  localparam int MAX_BLOCKS = 192;
   localparam int MAX_STEPS = K_MAX + 4;
   localparam int CYCLE_LIMIT = 2000000;
   localparam int READY_PERCENT = 85;

@@ -13,6 +13,9 @@ import tdec_fixed  # noqa: E402
 from gen import HIGH, make  # noqa: E402
 
 ENGINES = 4
+# entries raised by multiples of K, as in the decoder test at 16 engines
+RAISED = [(40, None, "max", "max"), (256, None, 0, "max"), (1024, None, "max", 1),
+          (3008, None, 2, 2), (3072, None, 0, 2), (6144, gen.TABLE_6144[0], 1, 1)]
 
 
 def block_list():
@@ -46,6 +49,9 @@ def block_list():
     for n, k in enumerate([256, 4096]):
         add(make("k%d_random" % k, k, -2.5 if k < 1000 else -4.0, 50 + n,
                  table=tdec_fixed.random_qpp(k, rng)))
+
+    # entries raised by multiples of K
+    gen.raised_blocks(add, RAISED, 500)
 
     # a spread of the other sizes, back to back, every second one with a random table
     sizes = tables.block_sizes()
