@@ -82,8 +82,6 @@ module mh_ctl_lock_formal
 
   /* verilator lint_off UNUSEDSIGNAL */
   // table outputs outside ownership
-  logic acq_done;
-  logic [SLOT_W-1:0] acq_slot;
   logic cmd_done;
   proc_entry_t cmd_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -103,10 +101,8 @@ module mh_ctl_lock_formal
       .i_rel(o_rel),
       .i_fetch_error(i_fetch_error),
       .i_write_error(i_write_error),
-      .o_acq_done(acq_done),
       .i_mark_valid(i_mark_valid),
       .i_mark_proc(i_mark_proc),
-      .o_acq_slot(acq_slot),
       .i_cmd_valid(i_cmd_valid),
       .i_cmd_proc(i_cmd_proc),
       .i_cmd_op(i_cmd_op),

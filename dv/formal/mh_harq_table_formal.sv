@@ -31,8 +31,6 @@ module mh_harq_table_formal
 
   /* verilator lint_off UNUSEDSIGNAL */
   // outputs outside ownership
-  logic o_acq_done;
-  logic [SLOT_W-1:0] o_acq_slot;
   logic o_cmd_done;
   proc_entry_t o_cmd_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -50,10 +48,8 @@ module mh_harq_table_formal
       .i_rel(i_rel),
       .i_fetch_error(i_fetch_error),
       .i_write_error(i_write_error),
-      .o_acq_done(o_acq_done),
       .i_mark_valid(i_mark_valid),
       .i_mark_proc(i_mark_proc),
-      .o_acq_slot(o_acq_slot),
       .i_cmd_valid(i_cmd_valid),
       .i_cmd_proc(i_cmd_proc),
       .i_cmd_op(i_cmd_op),

@@ -128,6 +128,10 @@ module mh_ctl
     input  logic      i_enc_done_valid,
     input  enc_done_t i_enc_done,
 
+    // slot taken by an admitted job
+    output logic              o_admit_valid,
+    output logic [SLOT_W-1:0] o_admit_slot,
+
     // kill path, busy slots of every unit ORed
     output logic                   o_kill_valid,
     output logic [     SLOT_W-1:0] o_kill_slot,
@@ -212,6 +216,8 @@ module mh_ctl
   cpl_t                                       rej_cpl;
   logic                                       rej_credit;
   logic                                       desc_error;
+  logic                                       admit_valid_r;
+  logic         [    SLOT_W-1:0]              admit_slot_r;
   logic                                       adm_ready;
   logic         [   READY_W-1:0]              adm_eid;
   logic                                       adm_bad;
@@ -412,6 +418,20 @@ module mh_ctl
       .o_credit_return(rej_credit),
       .o_desc_error(desc_error)
   );
+
+  // the units clear their own state of a slot when a job takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_valid_r <= 1'b0;
+      admit_slot_r  <= '0;
+    end else begin
+      admit_valid_r <= admit_valid;
+      admit_slot_r  <= admit_slot;
+    end
+  end
+
+  assign o_admit_valid = admit_valid_r;
+  assign o_admit_slot  = admit_slot_r;
 
   // ready and bad subframes
   mh_ctl_ready u_ready (
@@ -918,6 +938,9 @@ module mh_ctl
       o_kill_valid |-> occ_r[o_kill_slot] && killed_r[o_kill_slot]);
   a_admit_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit_valid |-> !occ_r[admit_slot]);
+  a_admit_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_admit_valid |-> occ_r[o_admit_slot] && !cmpl_r[o_admit_slot]);
   a_cpl_queue_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cq_count <= 3'd4);
   a_credit_bound :

@@ -69,6 +69,10 @@ module mh_harq
     output proc_entry_t                     o_cmd_entry,
     output logic                            o_init_done,
 
+    // slot taken by an admitted job
+    input logic              i_admit_valid,
+    input logic [SLOT_W-1:0] i_admit_slot,
+
     // kill
     input  logic                   i_kill_valid,
     input  logic [     SLOT_W-1:0] i_kill_slot,
@@ -78,8 +82,6 @@ module mh_harq
   logic [N_JOB_SLOTS-1:0] killed_r;
   logic [N_JOB_SLOTS-1:0] fetch_failed_r;
   logic [N_JOB_SLOTS-1:0] write_error_r;
-  logic acq_done;
-  logic [SLOT_W-1:0] acq_slot;
   logic fetch_error_valid;
   logic [SLOT_W-1:0] fetch_error_slot;
   logic [PROC_W-1:0] fetch_error_proc;
@@ -119,8 +121,6 @@ module mh_harq
       .i_rel          (i_rel),
       .i_fetch_error  (fetch_failed_r),
       .i_write_error  (write_error_r),
-      .o_acq_done     (acq_done),
-      .o_acq_slot     (acq_slot),
       .i_mark_valid   (fetch_error_valid),
       .i_mark_proc    (fetch_error_proc),
       .i_cmd_valid    (i_cmd_valid),
@@ -131,7 +131,8 @@ module mh_harq
       .o_init_done    (table_init_done)
   );
 
-  // per-slot job flags, cleared when the slot acquires its next process
+  // Per-slot job flags are cleared when a job takes the slot. An encode job takes a slot without
+  // an acquire, so the acquire cannot clear them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       killed_r <= '0;
@@ -139,11 +140,11 @@ module mh_harq
       write_error_r <= '0;
       combined_r <= '0;
     end else begin
-      if (acq_done) begin
-        killed_r[acq_slot] <= 1'b0;
-        fetch_failed_r[acq_slot] <= 1'b0;
-        write_error_r[acq_slot] <= 1'b0;
-        combined_r[acq_slot] <= 1'b0;
+      if (i_admit_valid) begin
+        killed_r[i_admit_slot] <= 1'b0;
+        fetch_failed_r[i_admit_slot] <= 1'b0;
+        write_error_r[i_admit_slot] <= 1'b0;
+        combined_r[i_admit_slot] <= 1'b0;
       end
       if (i_kill_valid) killed_r[i_kill_slot] <= 1'b1;
       if (fetch_error_valid) fetch_failed_r[fetch_error_slot] <= 1'b1;
@@ -306,6 +307,15 @@ module mh_harq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid |-> o_ar_addr[4:0] == '0);
   a_aligned_w :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid |-> o_aw_addr[4:0] == '0);
+
+  // a job starts with clean flags, whether or not it acquires a process
+  logic [N_JOB_SLOTS-1:0] sva_flagged;
+  assign sva_flagged = killed_r | fetch_failed_r | write_error_r | combined_r;
+
+  a_admit_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit_valid |=> !sva_flagged[$past(
+      i_admit_slot
+  )]);
 `endif
 
 endmodule

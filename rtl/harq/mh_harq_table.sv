@@ -17,15 +17,12 @@ module mh_harq_table
     input  harq_rel_t i_rel,
 
     // job outcome kept per slot by the data path
-    input  logic [N_JOB_SLOTS-1:0] i_fetch_error,
-    input  logic [N_JOB_SLOTS-1:0] i_write_error,
-    output logic                   o_acq_done,
+    input logic [N_JOB_SLOTS-1:0] i_fetch_error,
+    input logic [N_JOB_SLOTS-1:0] i_write_error,
 
     // error mark of a process whose fetch failed
     input logic              i_mark_valid,
     input logic [PROC_W-1:0] i_mark_proc,
-
-    output logic [SLOT_W-1:0] o_acq_slot,
 
     // host command
     input  logic                     i_cmd_valid,
@@ -299,10 +296,8 @@ module mh_harq_table
     if (!i_rst_n) begin
       o_acq_rsp_valid <= 1'b0;
       o_cmd_done <= 1'b0;
-      o_acq_done <= 1'b0;
     end else begin
       o_acq_rsp_valid <= s1_valid_r && s1_op_r.op == OP_ACQUIRE;
-      o_acq_done <= s1_valid_r && s1_op_r.op == OP_ACQUIRE && acq_rsp.result == ACQ_GRANTED;
       o_cmd_done <= s1_valid_r && s1_op_r.op == OP_COMMAND;
     end
   end
@@ -310,7 +305,6 @@ module mh_harq_table
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       o_acq_rsp   <= acq_rsp;
-      o_acq_slot  <= s1_op_r.slot;
       o_cmd_entry <= (s1_op_r.cmd == PC_READ) ? old_entry : new_entry;
     end
   end

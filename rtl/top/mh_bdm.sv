@@ -211,6 +211,8 @@ module mh_bdm
   job_result_t res;
   logic out_err_valid;
   logic [SLOT_W-1:0] out_err_slot;
+  logic admit_valid;
+  logic [SLOT_W-1:0] admit_slot;
   logic kill_valid;
   logic [SLOT_W-1:0] kill_slot;
   logic [N_JOB_SLOTS-1:0] killed;
@@ -461,6 +463,8 @@ module mh_bdm
       .o_enc_job(enc_job),
       .i_enc_done_valid(enc_done_valid),
       .i_enc_done(enc_done),
+      .o_admit_valid(admit_valid),
+      .o_admit_slot(admit_slot),
       .o_kill_valid(kill_valid),
       .o_kill_slot(kill_slot),
       .o_killed(killed),
@@ -661,6 +665,8 @@ module mh_bdm
       .o_cmd_done(cmd_done),
       .o_cmd_entry(cmd_entry),
       .o_init_done(harq_init_done),
+      .i_admit_valid(admit_valid),
+      .i_admit_slot(admit_slot),
       .i_kill_valid(kill_valid),
       .i_kill_slot(kill_slot),
       .o_busy(busy_harq)

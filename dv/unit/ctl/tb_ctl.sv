@@ -122,6 +122,8 @@ module tb_ctl;
   logic [5:0] test_err_slot;
   logic res_valid;
   job_result_t res;
+  logic admit_valid;
+  logic [5:0] admit_slot;
   logic kill_valid;
   logic [5:0] kill_slot;
   logic [63:0] killed;
@@ -236,6 +238,8 @@ module tb_ctl;
       .o_enc_job(enc_job),
       .i_enc_done_valid(enc_done_valid),
       .i_enc_done(enc_done),
+      .o_admit_valid(admit_valid),
+      .o_admit_slot(admit_slot),
       .o_kill_valid(kill_valid),
       .o_kill_slot(kill_slot),
       .o_killed(killed),
@@ -686,8 +690,9 @@ module tb_ctl;
         fe_proc_order.push_back(int'(be_job.harq_proc));
         slot_proc[be_job.slot] = int'(be_job.harq_proc);
         slot_retx[be_job.slot] = be_job.harq_mode == HM_RETX;
-        combined[be_job.slot] <= 1'b0;
       end
+      // mh_harq clears the flags of a slot when a job takes it
+      if (admit_valid) combined[admit_slot] <= 1'b0;
       if (kill_valid) begin
         kills_seen++;
         if (slot_running[kill_slot] || slot_out_err[kill_slot]) begin
@@ -958,6 +963,33 @@ module tb_ctl;
     end
   end
 
+  // one admission event per job that takes a slot, ahead of its hand-over to mh_rrec or mh_enc,
+  // and one completed job that took a slot for each
+  int   admits = 0;
+  int   slot_jobs = 0;
+  logic admit_pending [64];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < 64; s++) admit_pending[s] = 1'b0;
+    end else begin
+      if (admit_valid) begin
+        admits++;
+        admit_pending[admit_slot] = 1'b1;
+      end
+      if (be_job_valid && be_job_ready) begin
+        if (!admit_pending[be_job.slot])
+          fail($sformatf("back-end job of slot %0d without its admission event", be_job.slot));
+        admit_pending[be_job.slot] = 1'b0;
+      end
+      if (enc_job_valid && enc_job_ready) begin
+        if (!admit_pending[enc_job.slot])
+          fail($sformatf("encode job of slot %0d without its admission event", enc_job.slot));
+        admit_pending[enc_job.slot] = 1'b0;
+      end
+    end
+  end
+
   // every kill from kill_watch_from on, and the first of each slot
   int first_kill[64];
   int kill_log[$];
@@ -1102,6 +1134,7 @@ module tb_ctl;
             || c.subframe != desc_by_proc[expect_by_index[idx].proc].subframe)) begin
           fail($sformatf("index %0d: encode completion fields", idx));
         end
+        if (!(c.status inside {ST_ILLEGAL, ST_PROCESS_BUSY, ST_DESC_ERROR})) slot_jobs++;
         stat_expect[0]++;
         if (c.status == ST_CRC_FAIL) stat_expect[1]++;
         if (c.status inside {ST_FRONT_END_ERROR, ST_LATE, ST_DECODER_TIMEOUT, ST_PARITY_ERROR,
@@ -1152,6 +1185,9 @@ module tb_ctl;
     if (posted != 0 && completed == posted && cpl_cons == cpl_prod) begin
       repeat (5) @(posedge i_clk);
       stat_tests++;
+      if (admits != slot_jobs) begin
+        fail($sformatf("%0d admission events for %0d jobs that took a slot", admits, slot_jobs));
+      end
       if (stat_pulses != stat_expect) begin
         fail($sformatf(
              "statistics pulses %0d %0d %0d want %0d %0d %0d",
@@ -1196,6 +1232,8 @@ module tb_ctl;
     writes_to.delete();
     posted = 0;
     completed = 0;
+    admits = 0;
+    slot_jobs = 0;
     acquires = 0;
     releases = 0;
     kills_seen = 0;
@@ -1323,6 +1361,7 @@ module tb_ctl;
     test_encode_order();
     test_encode_illegal();
     test_encode_kill();
+    test_encode_after_retx();
     test_handshake_stalls();
     test_event_collisions();
     test_offer_withdraw();
@@ -2046,6 +2085,34 @@ module tb_ctl;
     if (kills_seen != 0) fail("subframe event killed an encode job");
     if (!idle || slots_used != 0) fail("slots left occupied");
     newest_sf_valid[1] <= 1'b0;
+  endtask
+
+  // An encode job takes the slot of a combined retransmission. The harq stand-in clears the
+  // slot's combined bit only at the admission event, so without the event the completion
+  // builder would see the bit for the encode job.
+  task automatic test_encode_after_retx();
+    cpl_flags_t f;
+    $display("[%0d] encode job in the slot of a combined retransmission", cycle);
+    reset_dut(4, 4);
+    post(good(1100, 0, 90, far_deadline()), ST_OK);
+    expect_flags[0] = '0;
+    subframe_ready(0, 90);
+    wait_completed(1, 5000);
+    post(good(1100, 0, 91, far_deadline()), ST_OK);
+    f = '0;
+    f.mode_retx = 1'b1;
+    expect_flags[1] = f;
+    subframe_ready(0, 91);
+    wait_completed(2, 5000);
+    if (combined[0] !== 1'b1) fail("combined bit of slot 0 not set by the retransmission");
+    post(enc_desc(1921, 0, far_deadline()), ST_OK);
+    wait_completed(3, 20000);
+    for (int i = 0; i < 3; i++) begin
+      if (expect_by_index[i].slot != 0) begin
+        fail($sformatf("index %0d completed in slot %0d, want 0", i, expect_by_index[i].slot));
+      end
+    end
+    if (combined[0] !== 1'b0) fail("combined bit of slot 0 left set by the encode job");
   endtask
 
   // illegal encode descriptors; the checks an encode job skips are covered by the jobs above

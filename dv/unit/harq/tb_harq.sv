@@ -76,6 +76,8 @@ module tb_harq;
   logic cmd_done;
   proc_entry_t cmd_entry;
   logic init_done;
+  logic admit_valid;
+  logic [SLOT_W-1:0] admit_slot;
   logic dec_restart;
   logic stg_rerun;
   logic kill_valid;
@@ -138,6 +140,8 @@ module tb_harq;
       .o_cmd_done     (cmd_done),
       .o_cmd_entry    (cmd_entry),
       .o_init_done    (init_done),
+      .i_admit_valid  (admit_valid),
+      .i_admit_slot   (admit_slot),
       .i_kill_valid   (kill_valid),
       .i_kill_slot    (kill_slot),
       .o_busy         (busy)
@@ -525,6 +529,15 @@ module tb_harq;
     check(n_ar == n_ar_before, "read burst for a late block of a killed slot");
   endtask
 
+  // a job taking its slot, as mh_ctl admits it
+  task automatic admit(input int slot);
+    admit_valid <= 1'b1;
+    admit_slot  <= SLOT_W'(slot);
+    @(posedge i_clk);
+    admit_valid <= 1'b0;
+  endtask
+
+  // a granted acquire is followed by the admission of its job into the slot
   task automatic acquire(input int slot, input int proc, input bit ndi, input int tb,
                          input acq_result_e exp_result, input harq_mode_e exp_mode,
                          input bit exp_nsd);
@@ -546,6 +559,7 @@ module tb_harq;
             exp_mode,
             exp_nsd
             ));
+    if (acq_rsp.result == ACQ_GRANTED) admit(slot);
   endtask
 
   // error flags are reported as they happen, no later than the cycle the
@@ -643,6 +657,8 @@ module tb_harq;
     rel_valid = 1'b0;
     cmd_valid = 1'b0;
     kill_valid = 1'b0;
+    admit_valid = 1'b0;
+    admit_slot = '0;
     stg_hdr = '0;
     stg = '0;
     acq = '0;
@@ -878,6 +894,68 @@ module tb_harq;
     release_proc(24, 30, 0, 0, 0);
     expect_entry(30, 0, 0, 1, 0, "flush right behind acquire");
 
+    // Slots left with every job flag set are taken without an acquire, as an encode job takes
+    // its slot. Slot 40 ends a combined retransmission, slot 41 a retransmission with a fetch
+    // error and a write-back error, slot 42 a killed job.
+    $display("cycle %0d: slots with job flags set, taken without an acquire", cycle);
+    acquire(40, 41, 0, 800, ACQ_GRANTED, HM_NEW, 1);
+    send_block(40, 41, 0, 1, 1056, HM_NEW, 0, 1, -1);
+    drain_outputs();
+    release_proc(40, 41, 0, 0, 0);
+    acquire(40, 41, 0, 800, ACQ_GRANTED, HM_RETX, 0);
+    send_block(40, 41, 0, 1, 1056, HM_RETX, 1, 1, -1);
+    drain_outputs();
+    release_proc(40, 41, 0, 0, 0);
+    acquire(41, 43, 0, 800, ACQ_GRANTED, HM_NEW, 1);
+    send_block(41, 43, 0, 1, 1056, HM_NEW, 0, 1, -1);
+    drain_outputs();
+    release_proc(41, 43, 0, 0, 0);
+    acquire(41, 43, 0, 800, ACQ_GRANTED, HM_RETX, 0);
+    r_error_beat[block_beat(43, 0)]  = 1;
+    b_error_burst[block_beat(43, 0)] = 1;
+    send_block(41, 43, 0, 1, 1056, HM_RETX, 0, 1, -1);
+    drain_outputs();
+    release_proc(41, 43, 0, 1, 1);
+    r_error_beat.delete();
+    b_error_burst.delete();
+    acquire(42, 45, 0, 800, ACQ_GRANTED, HM_NEW, 1);
+    send_block(42, 45, 0, 1, 1056, HM_NEW, 0, 1, 5);
+    drain_outputs();
+    release_proc(42, 45, 1, 0, 0);
+    @(negedge i_clk);
+    check(combined[40] === 1'b1, "combined bit of slot 40 not set before the slot is taken");
+`ifdef MH_TB_INTERNAL
+    check(u_dut.fetch_failed_r[41] && u_dut.write_error_r[41] && u_dut.killed_r[42],
+          "job flags of slots 41 and 42 not set before the slots are taken");
+`endif
+    @(posedge i_clk);
+    admit(40);
+    admit(41);
+    admit(42);
+    @(negedge i_clk);
+    check(combined[42:40] === 3'b000, $sformatf(
+          "combined bits of slots 42 to 40 are %03b after the slots were taken", combined[42:40]));
+`ifdef MH_TB_INTERNAL
+    check(!u_dut.killed_r[40] && !u_dut.fetch_failed_r[40] && !u_dut.write_error_r[40],
+          "job flags of slot 40 after the slot was taken");
+    check(!u_dut.killed_r[41] && !u_dut.fetch_failed_r[41] && !u_dut.write_error_r[41],
+          "job flags of slot 41 after the slot was taken");
+    check(!u_dut.killed_r[42] && !u_dut.fetch_failed_r[42] && !u_dut.write_error_r[42],
+          "job flags of slot 42 after the slot was taken");
+`endif
+    // the next job of each slot runs with no flag of the jobs before
+    acquire(40, 47, 0, 800, ACQ_GRANTED, HM_NEW, 1);
+    send_block(40, 47, 0, 1, 1056, HM_NEW, 0, 1, -1);
+    acquire(41, 43, 1, 800, ACQ_GRANTED, HM_NEW, 0);
+    send_block(41, 43, 0, 1, 1056, HM_NEW, 0, 1, -1);
+    acquire(42, 45, 1, 800, ACQ_GRANTED, HM_NEW, 0);
+    send_block(42, 45, 0, 1, 1056, HM_NEW, 0, 1, -1);
+    drain_outputs();
+    release_proc(40, 47, 0, 0, 0);
+    release_proc(41, 43, 0, 0, 0);
+    release_proc(42, 45, 0, 0, 0);
+    compare_memory("after slots taken without an acquire");
+
     // reset while a process is owned
     $display("cycle %0d: reset while a process is owned", cycle);
     acquire(20, 21, 1, 64, ACQ_GRANTED, HM_NEW, 0);
@@ -896,7 +974,7 @@ module tb_harq;
 
     $display("checks %0d, errors %0d, decoder beats %0d, reads %0d, writes %0d", n_checks,
              n_errors, dec_beats, n_ar, n_aw);
-    check(n_reruns == 2 && n_restarts == 1, $sformatf(
+    check(n_reruns == 3 && n_restarts == 1, $sformatf(
           "%0d reruns, %0d decoder restarts", n_reruns, n_restarts));
     if (n_errors == 0 && n_checks > 100) $display("TEST PASSED");
     else $display("TEST FAILED");
