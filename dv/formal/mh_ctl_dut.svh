@@ -45,6 +45,8 @@
   be_job_t o_be_job;
   logic o_enc_job_valid;
   enc_job_t o_enc_job;
+  logic o_admit_valid;
+  logic [SLOT_W-1:0] o_admit_slot;
   logic o_kill_valid;
   logic [SLOT_W-1:0] o_kill_slot;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -152,6 +154,8 @@
       .o_enc_job(o_enc_job),
       .i_enc_done_valid(i_enc_done_valid),
       .i_enc_done(i_enc_done),
+      .o_admit_valid(o_admit_valid),
+      .o_admit_slot(o_admit_slot),
       .o_kill_valid(o_kill_valid),
       .o_kill_slot(o_kill_slot),
       .i_busy(i_busy)
