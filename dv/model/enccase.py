@@ -55,6 +55,7 @@ def expect_encode(b, entry, end="ok"):
     if reason is not None:
         raise AssertionError("%s: encode descriptor %d breaks %r" % (b.name, desc.tag, reason))
     seg = coding.segment(desc.tb_size, desc.qm, desc.num_rb)
+    b.irq |= mkcase.IRQ_CPL
     if end != "ok":
         entry.expect = (ENCODE_STATUSES[end], mkcase.KILLED_FLAG_MASK, 0, seg.num_cb, 0, 0)
         return
@@ -78,10 +79,6 @@ def input_lines(entries):
 
 def write(b, folder, errors=()):
     b.write(folder)
-    lines = input_lines(b.entries)
-    if lines:
-        with open(os.path.join(folder, "dram.txt"), "w") as handle:
-            handle.write("\n".join(lines) + "\n")
     if errors:
         with open(os.path.join(folder, "params.txt"), "a") as handle:
             for line in errors:

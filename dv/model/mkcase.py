@@ -102,6 +102,7 @@ class CaseBuilder:
         self.irq = 0
         self.watchdog = None
         self.crc_init = (tables.crc_init_a(), tables.crc_init_b())
+        self.qpp = {}
 
     # stimulus
 
@@ -384,6 +385,16 @@ class CaseBuilder:
         only."""
         self.checks.append("event %d %s %d" % (self.entries.index(entry), kind, value))
 
+    def pace(self, entries):
+        """Each job's first output write within the front-end budget of the jobs from the first
+        one up to it, counted from the first job's first output write."""
+        budget = 0
+        for entry in entries[1:]:
+            budget += front_end_cycles(entry.desc)
+            self.checks.append("pace %d %d %d" % (self.entries.index(entry),
+                                                  self.entries.index(entries[0]), budget))
+        return budget
+
     def status_checks(self):
         lines = []
         killed = sum(1 for entry in self.entries if entry.expect[0] in KILL_STATUSES)
@@ -427,7 +438,8 @@ class CaseBuilder:
         write("CRC_INIT_A", 0, self.crc_init[0])
         write("CRC_INIT_B", 0, self.crc_init[1])
         for index, k in enumerate(tables.block_sizes()):
-            write("QPP", index, tables.qpp_register(k))
+            f1, f2 = self.qpp.get(k, tables.qpp_params(k))
+            write("QPP", index, f2 << 16 | f1)
         for index, value in enumerate(tables.colperm()):
             write("COLPERM", index, value)
         for index, value in enumerate(tables.rv_columns()):
@@ -491,6 +503,13 @@ class CaseBuilder:
                 if out_bytes:
                     with open(os.path.join(folder, "out%d.txt" % index), "w") as out:
                         out.write("".join("%02x\n" % byte for byte in entry.out))
+
+        # transport blocks that the encode jobs read
+        readers = [entry for entry in self.entries if getattr(entry, "tb_bits", None) is not None]
+        if readers:
+            import enccase
+            with open(os.path.join(folder, "dram.txt"), "w") as handle:
+                handle.write("\n".join(enccase.input_lines(readers)) + "\n")
 
         if self.actions:
             with open(os.path.join(folder, "actions.txt"), "w") as handle:
@@ -558,6 +577,11 @@ def block_staged_cycles(desc, block):
     data_pass = 72 * desc.num_rb * max(2, desc.qm)
     staged = sum(seg.e[:block + 1]) / float(sum(seg.e))
     return 24 * desc.num_rb + 300 + int(staged * data_pass)
+
+
+def front_end_cycles(desc):
+    """Front-end budget of one job: estimation, data pass and set-up."""
+    return 24 * desc.num_rb + 72 * desc.num_rb * max(2, desc.qm) + 300
 
 
 def engine_count(k):
@@ -2406,6 +2430,302 @@ def zero_word_case(seed):
     return b
 
 
+@contextlib.contextmanager
+def qpp_entries(raised):
+    """The model's QPP table with some entries as the case writes them into the block."""
+    saved = tables.qpp_params
+    table = {k: (f1, f2) for k, f1, f2 in tables.qpp_table()}
+    table.update(raised)
+    tables.qpp_params = lambda k: table[k]
+    try:
+        yield
+    finally:
+        tables.qpp_params = saved
+
+
+# f1 and f2 raised by a number of times K, None for the most that the 13-bit field holds
+QPP_RAISED = ((40, None, 0), (832, None, 1), (3008, 0, 1), (3072, 1, 1), (4672, 1, 0),
+              (4736, 0, 1))
+QPP_FIELD_MAX = (1 << 13) - 1
+QPP_JOBS = [
+    dict(tb_size=3000, num_rb=16, modulation=1, rv=0),
+    dict(tb_size=2984, num_rb=16, modulation=1, rv=0),
+    dict(tb_size=14000, num_rb=45, modulation=1, rv=1),
+    dict(tb_size=8, num_rb=1, modulation=0, rv=0),
+    dict(tb_size=800, num_rb=6, modulation=0, rv=2),
+]
+
+
+def raised_qpp():
+    raised = {}
+    for k, f1_times, f2_times in QPP_RAISED:
+        values = []
+        for value, times in zip(tables.qpp_params(k), (f1_times, f2_times)):
+            value += k * ((QPP_FIELD_MAX - value) // k if times is None else times)
+            if value > QPP_FIELD_MAX:
+                raise AssertionError("QPP entry of K %d does not fit its field" % k)
+            values.append(value)
+        raised[k] = tuple(values)
+
+    # every raised entry is used by a code block of the cases
+    used = set()
+    for layout in QPP_JOBS:
+        used.update(coding.segment(layout["tb_size"], coding.QM[layout["modulation"]],
+                                   layout["num_rb"]).sizes)
+    if set(raised) - used:
+        raise AssertionError("QPP entries %s are not used" % sorted(set(raised) - used))
+    return raised
+
+
+def qpp_note(raised):
+    return ", ".join("K %d (%d, %d)" % (k, f1, f2) for k, (f1, f2) in sorted(raised.items()))
+
+
+def case_qpp_unreduced_enc(seed):
+    import enccase
+    raised = raised_qpp()
+    with qpp_entries(raised):
+        b = CaseBuilder("qpp_unreduced_enc", seed)
+        b.qpp = raised
+        enccase.quiet_carrier(b)
+        rng = np.random.default_rng(seed)
+        for layout in QPP_JOBS:
+            fields = dict(layout)
+            size = fields.pop("tb_size")
+            entry = enccase.post_encode(b, rng.integers(0, 2, size, dtype=np.uint8), **fields)
+            enccase.expect_encode(b, entry)
+    b.check_status = True
+    b.notes.append("QPP entries written with f1 or f2 raised by multiples of K, which leave pi"
+                   " unchanged: %s; five encode jobs use them: TB 3000 and 2984 bits at 16QAM"
+                   " M 16 (K 3072 and 3008), TB 14000 bits at 16QAM M 45 rv 1 (K 4672 and"
+                   " 4736), TB 8 bits at M 1 (K 40) and TB 800 bits at M 6 rv 2 (K 832)"
+                   % qpp_note(raised))
+    return b
+
+
+def qpp_unreduced_dec_case(name, seed, reduced):
+    raised = raised_qpp()
+    with qpp_entries(raised):
+        b = CaseBuilder(name, seed)
+        b.qpp = raised
+        b.check_estimates = True
+        if reduced:
+            b.config.enable_256qam = False
+            b.config.enable_enc = False
+        b.add_carrier(0, 700, 2, default_channel(seed))
+        jobs = []
+        start = 0
+        for index, layout in enumerate(QPP_JOBS):
+            jobs.append(decode_job(b, rb_start=start, proc=41 + index, root=7, n_cs=index,
+                                   seed_idx=index, **layout))
+            start += layout["num_rb"]
+        for entry in jobs:
+            b.transmit(entry)
+        b.render()
+        for entry in jobs:
+            b.admit(entry)
+        for entry in jobs:
+            if b.complete(entry).status != rx.OK:
+                raise AssertionError("%s: every job must pass" % name)
+    b.check_status = True
+    b.notes.append("QPP entries written with f1 or f2 raised by multiples of K, which leave pi"
+                   " unchanged: %s; five decode jobs on subframe 701 use them, the geometry of"
+                   " qpp_unreduced_enc, and all pass%s"
+                   % (qpp_note(raised), " on the build without 256QAM and encoder" if reduced
+                      else ""))
+    return b
+
+
+def case_qpp_unreduced_dec(seed):
+    return qpp_unreduced_dec_case("qpp_unreduced_dec", seed, False)
+
+
+def case_qpp_unreduced_reduced(seed):
+    return qpp_unreduced_dec_case("qpp_unreduced_reduced", seed, True)
+
+
+def case_encode_after_retx(seed):
+    import enccase
+    b = CaseBuilder("encode_after_retx", seed)
+    b.add_carrier(0, 330, 2, default_channel(seed))
+    first = decode_job(b, tb_size=800, num_rb=6, rb_start=0, proc=33, ndi=1, root=29, seed_idx=1)
+    retx = decode_job(b, tb_size=800, num_rb=6, rb_start=6, proc=33, ndi=1, rv=2, root=29,
+                      n_cs=4, seed_idx=1, after_cpl=1)
+    rng = np.random.default_rng(seed)
+    encode = enccase.post_encode(b, rng.integers(0, 2, 400, dtype=np.uint8), after_cpl=2,
+                                 modulation=0, num_rb=4)
+    tx = b.transmit(first)
+    b.transmit(retx, tx.tb_bits)
+    b.render()
+
+    b.admit(first)
+    if b.complete(first).status != rx.OK:
+        raise AssertionError("encode_after_retx: the first transmission must pass")
+    b.admit(retx)
+    result = b.complete(retx)
+    if result.status != rx.OK or not result.flags & rx.RETX:
+        raise AssertionError("encode_after_retx: the retransmission must combine and pass")
+    enccase.expect_encode(b, encode)
+    b.check_status = True
+    b.notes.append("each job posted after the completion before it, so all take slot 0:"
+                   " process 33, NDI 1, TB 800 bits at QPSK M 6 on subframe 331 passes as NEW;"
+                   " its rv 2 retransmission at RB 6 of the same subframe passes with RETX; an"
+                   " encode job of TB 400 bits at QPSK M 4 then completes OK with no flag and"
+                   " the model's bits")
+    return b
+
+
+def case_encode_after_errors(seed):
+    import enccase
+    b = CaseBuilder("encode_after_errors", seed)
+    b.add_carrier(0, 410, 2, default_channel(seed))
+    rng = np.random.default_rng(seed)
+
+    def encode(after_cpl, num_rb):
+        return enccase.post_encode(b, rng.integers(0, 2, 96 * num_rb, dtype=np.uint8),
+                                   after_cpl=after_cpl, modulation=0, num_rb=num_rb)
+
+    def job(after_cpl, rb_start, proc, ndi=1, rv=0, stream_index=1):
+        return decode_job(b, stream_index=stream_index, tb_size=800, num_rb=6, rb_start=rb_start,
+                          proc=proc, ndi=ndi, rv=rv, root=29, n_cs=rb_start % 12, seed_idx=2,
+                          after_cpl=after_cpl)
+
+    written = job(0, 0, 36)
+    encodes = [encode(1, 4)]
+    first = job(2, 6, 37)
+    fetched = job(3, 12, 37, rv=2)
+    encodes.append(encode(4, 5))
+
+    # two jobs for a subframe that never arrives, one ended by its deadline, one by an abort
+    late = job(5, 18, 38, ndi=0, stream_index=5)
+    late.deadline_rel = 20000
+    encodes.append(encode(6, 6))
+    aborted = job(7, 24, 39, ndi=0, stream_index=5)
+    encodes.append(encode(8, 8))
+
+    # a retransmission of two code blocks aborted once block 0 was combined whole
+    stored = decode_job(b, tb_size=6200, num_rb=20, rb_start=30, modulation=1, proc=40, ndi=1,
+                        root=37, n_cs=1, seed_idx=2, after_cpl=9)
+    combined = decode_job(b, tb_size=6200, num_rb=20, rb_start=50, modulation=1, proc=40, ndi=1,
+                          rv=2, root=37, n_cs=5, seed_idx=2, after_cpl=10)
+    encodes.append(encode(11, 10))
+
+    b.transmit(written)
+    tx = b.transmit(first)
+    b.transmit(fetched, tx.tb_bits)
+    tx = b.transmit(stored)
+    b.transmit(combined, tx.tb_bits)
+    b.render()
+
+    b.admit(written)
+    if b.complete(written, write_error=True).status != rx.OK:
+        raise AssertionError("encode_after_errors: the job with the write-back error must pass")
+    enccase.expect_encode(b, encodes[0])
+    b.admit(first)
+    if b.complete(first).status != rx.OK:
+        raise AssertionError("encode_after_errors: the first transmission must pass")
+    b.admit(fetched)
+    if b.complete(fetched, fetch_error=True).status != rx.OK:
+        raise AssertionError("encode_after_errors: the retransmission must pass alone")
+    enccase.expect_encode(b, encodes[1])
+    b.admit(late)
+    b.kill(late, rx.LATE, counted=0)
+    enccase.expect_encode(b, encodes[2])
+    b.admit(aborted)
+
+    # the abort catches the waiting job alone, before anything of it was decoded
+    b.action_pause(3000, after_cpl=7)
+    b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
+    b.kill(aborted, rx.ABORTED, counted=0)
+    enccase.expect_encode(b, encodes[3])
+
+    # the write-back burst that holds the last beat of code block 0 shows the block combined
+    b.admit(stored)
+    if b.complete(stored).status != rx.OK:
+        raise AssertionError("encode_after_errors: the two-block job must pass")
+    b.admit(combined)
+    seg = coding.segment(combined.desc.tb_size, combined.desc.qm, combined.desc.num_rb)
+    if combined.mode != "RETX" or seg.num_cb != 2:
+        raise AssertionError("encode_after_errors: the retransmission must be RETX of two blocks")
+    area = rx.harq_address(b.config, 40, 0)
+    last_beat = area + 32 * (-(-(seg.sizes[0] + 4) // 14) - 1)
+    b.action_wait_write(last_beat, last_beat + 32, after_cpl=10)
+    b.action_write("CAR_CTRL", 0, CAR_CTRL_ENABLE | CAR_CTRL_ABORT)
+    b.kill(combined, rx.ABORTED, in_flight=True, combined=1, counted=(0, 1))
+    enccase.expect_encode(b, encodes[4])
+    b.params["ERR_WRITE_ADDR"] = "%x" % rx.harq_address(b.config, 36, 0)
+    b.params["ERR_READ_ADDR"] = "%x" % rx.harq_address(b.config, 37, 0)
+    b.check_status = True
+    b.notes.append("each job posted after the completion before it, so all take slot 0, and an"
+                   " encode job at QPSK follows each kind of decode ending: process 36 with its"
+                   " HARQ write-back answered SLVERR (OK with WRITE_ERROR); process 37 passes,"
+                   " then its rv 2 retransmission reads code block 0 with one SLVERR (OK with"
+                   " FETCH_ERROR); process 38 waits for subframe 415 and passes its deadline"
+                   " (LATE with NO_STORED_DATA); process 39 waits for the same subframe and is"
+                   " aborted (ABORTED with NO_STORED_DATA); process 40 passes a 16QAM TB of"
+                   " 6200 bits in two code blocks at M 20, and its rv 2 retransmission is aborted"
+                   " once the write-back burst holding the last beat of code block 0 (%x) is"
+                   " seen (ABORTED with RETX); every encode job completes OK with no flag and"
+                   " the model's bits" % last_beat)
+    return b
+
+
+SMALL_JOBS_RB = (4, 1, 12, 3, 2, 10, 16, 5, 15, 8) + (1,) * 24
+
+
+def case_small_jobs_rate(seed):
+    b = CaseBuilder("small_jobs_rate", seed)
+    b.add_carrier(0, 760, 2, default_channel(seed))
+    jobs = [decode_job(b, tb_size=40, num_rb=1, rb_start=rb, proc=rb, root=1 + rb % 10,
+                       n_cs=rb % 12, seed_idx=rb % 16) for rb in range(24)]
+    for entry in jobs:
+        b.transmit(entry)
+    b.render()
+    for entry in jobs:
+        b.admit(entry)
+    for entry in jobs:
+        if b.complete(entry).status != rx.OK:
+            raise AssertionError("small_jobs_rate: every job must pass")
+    budget = b.pace(jobs)
+    b.check_status = True
+    b.notes.append("24 QPSK jobs of TB 40 bits at M 1, RB 0 to 23, one process each, posted"
+                   " before subframe 761 arrives; each job's first"
+                   " output write must follow that of job 0 within the front-end budget of the"
+                   " jobs up to it, %d cycles for the last" % budget)
+    return b
+
+
+def case_small_jobs_late(seed):
+    b = CaseBuilder("small_jobs_late", seed)
+    b.add_carrier(0, 860, 4, default_channel(seed))
+    jobs = []
+    start = 0
+    for index, num_rb in enumerate(SMALL_JOBS_RB):
+        tb_size = 8 * ((144 * num_rb - 24) // 8)
+        jobs.append(decode_job(b, tb_size=tb_size, num_rb=num_rb, rb_start=start, proc=index,
+                               root=1 + index % 10, n_cs=index % 12, seed_idx=index % 16))
+        start += num_rb
+
+    # the subframe stays in the RE store for one subframe after it is stored
+    budget = sum(front_end_cycles(entry.desc) for entry in jobs)
+    if budget > 0.7 * b.subframe_cycles():
+        raise AssertionError("small_jobs_late: the front-end budget must fit in the store time")
+    for entry in jobs:
+        b.transmit(entry)
+    b.render()
+    for entry in jobs:
+        b.admit(entry)
+    for entry in jobs:
+        if b.complete(entry).status != rx.OK:
+            raise AssertionError("small_jobs_late: every job must pass")
+    b.check_status = True
+    b.notes.append("%d QPSK jobs of M %s (%d resource blocks, code rate 0.5) on"
+                   " subframe 861, followed by two more subframes; their front-end budget of %d"
+                   " cycles ends long before subframe 863 overwrites theirs, so none is LATE"
+                   % (len(jobs), ", ".join(str(m) for m in SMALL_JOBS_RB), start, budget))
+    return b
+
+
 CASES = {
     "qpsk_k40": case_qpsk_k40,
     "qpsk_small": case_qpsk_small,
@@ -2459,6 +2779,13 @@ CASES = {
     "k528": case_k528,
     "reduced_build": case_reduced_build,
     "crc_zero_word": case_crc_zero_word,
+    "encode_after_retx": case_encode_after_retx,
+    "encode_after_errors": case_encode_after_errors,
+    "qpp_unreduced_enc": case_qpp_unreduced_enc,
+    "qpp_unreduced_dec": case_qpp_unreduced_dec,
+    "qpp_unreduced_reduced": case_qpp_unreduced_reduced,
+    "small_jobs_rate": case_small_jobs_rate,
+    "small_jobs_late": case_small_jobs_late,
 }
 
 

@@ -1092,10 +1092,6 @@ def write_case(planner, folder):
     with open(os.path.join(folder, "params.txt"), "a") as handle:
         for line in b.error_lines:
             handle.write(line + "\n")
-    lines = enccase.input_lines(planner.b.entries)
-    if lines:
-        with open(os.path.join(folder, "dram.txt"), "w") as handle:
-            handle.write("\n".join(lines) + "\n")
 
 
 def write_named(name, folder):

@@ -57,6 +57,23 @@ def qpp_search_reproduces_cache():
 
 
 @check
+def qpp_raised_entries_keep_the_permutation():
+    # f1 or f2 raised by multiples of K, as the cases write them, reduce to the table's pi
+    import mkcase
+    raised = mkcase.raised_qpp()
+    for k, (f1, f2) in raised.items():
+        assert max(f1, f2) < 1 << 13 and (f1, f2) != tables.qpp_params(k), k
+        assert np.array_equal(turbo.qpp(k, f1, f2), turbo.qpp(k, *tables.qpp_params(k))), k
+    rng = np.random.default_rng(3)
+    tb_bits = rng.integers(0, 2, 14000, dtype=np.uint8)
+    plain, _ = coding.encode_tb(tb_bits, 4, 45, 1)
+    with mkcase.qpp_entries(raised):
+        assert tables.qpp_params(4672) == raised[4672]
+        unreduced, _ = coding.encode_tb(tb_bits, 4, 45, 1)
+    assert np.array_equal(plain, unreduced)
+
+
+@check
 def encoder_tail_terminates():
     rng = np.random.default_rng(3)
     for k in (40, 6144):
@@ -577,6 +594,13 @@ def cases_expect_their_outcomes():
         "illegal_owned": [0, 0, 0] + [2] * 12 + [3, 3, 3, 2, 0],
         "abort_admission": [10, 0, 0],
         "reg_same_cycle": [0],
+        "encode_after_retx": [0, 0, 0],
+        "encode_after_errors": [0, 0, 0, 0, 0, 6, 0, 10, 0, 0, 10, 0],
+        "qpp_unreduced_enc": [0] * 5,
+        "qpp_unreduced_dec": [0] * 5,
+        "qpp_unreduced_reduced": [0] * 5,
+        "small_jobs_rate": [0] * 24,
+        "small_jobs_late": [0] * 34,
     }
     wanted_flags = {
         "harq_write_error": [0x02, 0x04, 0x04],
@@ -610,6 +634,9 @@ def cases_expect_their_outcomes():
         "crc_zero_word": [0x04, 0x04, 0x04],
         "illegal_owned": [0x00, 0x08, 0x04] + [0x00] * 16 + [0x08],
         "abort_admission": [0x00, 0x04, 0x04],
+        "encode_after_retx": [0x00, 0x08, 0x00],
+        "encode_after_errors": [0x02, 0x00, 0x00, 0x01, 0x00, 0x04, 0x00, 0x04, 0x00, 0x00,
+                                0x08, 0x00],
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
     for name, (_, path) in written_cases().items():

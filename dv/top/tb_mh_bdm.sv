@@ -477,7 +477,15 @@ module tb_mh_bdm #(
     logic [AXI_ADDR_W-1:0] high;
   } window_t;
 
+  // first output write of a job against that of an earlier job, within a cycle budget
+  typedef struct {
+    int line;
+    int from;
+    longint limit;
+  } pace_t;
+
   field_check_t field_checks[int][$];
+  pace_t paces[$];
   bit est_killed[int];
   bit reserved_zero[int];
   window_t windows[int];
@@ -964,6 +972,12 @@ module tb_mh_bdm #(
         if (!parse_hex(tokens[2], hex_a)) ok = 1'b0;
         if (!parse_hex(tokens[3], hex_b) || hex_b <= hex_a) ok = 1'b0;
         if (ok) windows[int'(a)] = '{low: AXI_ADDR_W'(hex_a), high: AXI_ADDR_W'(hex_b)};
+      end else if (tokens.size() == 4 && tokens[0] == "pace") begin
+        longint limit;
+        ok = parse_dec(tokens[1], a);
+        if (!parse_dec(tokens[2], b)) ok = 1'b0;
+        if (!parse_dec(tokens[3], limit)) ok = 1'b0;
+        if (ok) paces.push_back('{line: int'(a), from: int'(b), limit: limit});
       end else if (tokens.size() == 3 && tokens[0] == "iter") begin
         ok = parse_dec(tokens[1], a);
         if (!parse_dec(tokens[2], b)) ok = 1'b0;
@@ -2454,6 +2468,51 @@ module tb_mh_bdm #(
     end
   endfunction
 
+  // cycle in which the first write burst into a job's output was taken, -1 if none
+  function automatic longint first_output_write(input int line);
+    logic [255:0] desc;
+    logic [AXI_ADDR_W-1:0] low;
+    if (!poke_cycle.exists(line)) return -1;
+    desc = descs[line].beat;
+    low  = {beat_field(desc, "DESC_OUT_ADDR_HI") [7:0], beat_field(desc, "DESC_OUT_ADDR_LO")};
+    return u_dram.first_burst(low, low + AXI_ADDR_W'(beat_field(desc, "DESC_TB_SIZE") / 8), 1'b1,
+                              poke_cycle[line], tb_cycle);
+  endfunction
+
+  // one failure for the job furthest over its budget, with the number of jobs over
+  function automatic void check_pace();
+    int over;
+    int worst;
+    longint worst_gap;
+    over = 0;
+    worst = -1;
+    worst_gap = 0;
+    foreach (paces[i]) begin
+      longint first;
+      longint from;
+      first = first_output_write(paces[i].line);
+      from  = first_output_write(paces[i].from);
+      if (first < 0 || from < 0) begin
+        fail($sformatf("descriptor %0d: no output write of it or of descriptor %0d to measure",
+                       paces[i].line, paces[i].from));
+        continue;
+      end
+      note($sformatf("descriptor %0d: first output write %0d cycles after that of descriptor %0d (budget %0d)",
+                     paces[i].line, first - from, paces[i].from, paces[i].limit));
+      if (first - from > paces[i].limit) begin
+        over++;
+        if (worst < 0 || first - from - paces[i].limit > worst_gap) begin
+          worst = i;
+          worst_gap = first - from - paces[i].limit;
+        end
+      end
+    end
+    if (worst >= 0)
+      fail($sformatf("%0d of %0d jobs over the front-end budget, furthest descriptor %0d: first output write %0d cycles after that of descriptor %0d, budget %0d",
+                     over, paces.size(), paces[worst].line,
+                     paces[worst].limit + worst_gap, paces[worst].from, paces[worst].limit));
+  endfunction
+
   task automatic final_checks();
     logic [31:0] value;
     logic [31:0] prod;
@@ -2713,6 +2772,7 @@ module tb_mh_bdm #(
       host_epoch(1'b0);
     end
     check_output_windows();
+    check_pace();
     if (fail_count == 0) final_checks();
     finish_test("end of case");
   end
