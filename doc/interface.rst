@@ -469,9 +469,12 @@ The fields of an encode job are given in section Encode jobs.
 ``NOISE_VAR`` and ``TIMING_OFFSET`` are the estimates defined in "Front-end
 formats", section Estimation. Against that definition evaluated in double
 precision on the received elements, ``NOISE_VAR`` lies within 3 units or 4 % of
-the value, whichever is larger, and ``TIMING_OFFSET`` within 2 steps (1/8
-sample). The margin covers the rounding of the elements to whole RE-store units
-and the fixed-point arithmetic of the estimator.
+the value, whichever is larger. At carrier levels from 6 dB below to 6 dB above
+the nominal level, ``TIMING_OFFSET`` lies within 2 steps (1/8 sample) for ``M``
+of 6 and more and within 6 steps (3/8 sample) for ``M`` of 5 and less, where
+``C`` sums only ``24M - 2`` products. The margin covers the rounding of the FFT
+output to whole RE-store units, the FFT's own arithmetic and the fixed-point
+arithmetic of the estimator.
 
 Without early stop every decoded code block runs the full iteration cap, so
 ``MAX_ITER`` of a decoded job equals the cap that was set in ``DEC_CTRL`` when

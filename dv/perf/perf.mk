@@ -31,3 +31,17 @@ fullload: $(TOP_BIN)
 	  $(TOP_BIN) $(TOP_RUN_ARGS) +case=$(FULL_DIR)/$$run/case +keep_going > $(FULL_DIR)/$$run/sim.log 2>&1 & \
 	done; wait
 	$(PYTHON) dv/model/fullload.py --check $(FULL_DIR)/es_on $(FULL_DIR)/es_off
+
+# clean jobs of every M on four carriers, TIMING_OFFSET against the definition in double precision
+TOFF_DIR := $(BUILD)/perf/toff
+TOFF_CASES ?= 12
+TOFF_WORKERS ?= 2
+TOFF_LEVELS ?= -6 6
+TOFF_SEED ?= 1
+
+.PHONY: toff-sweep
+
+toff-sweep: $(TOP_BIN)
+	@rm -rf $(TOFF_DIR) && mkdir -p $(TOFF_DIR)
+	set -o pipefail; $(PYTHON) dv/perf/toff_sweep.py $(TOP_BIN) $(TOFF_DIR) --cases $(TOFF_CASES) \
+	  --seed $(TOFF_SEED) --workers $(TOFF_WORKERS) --levels $(TOFF_LEVELS) | tee $(TOFF_DIR)/table.txt

@@ -89,6 +89,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make bler-model` | the float decoder's BLER at 0.40, 0.42 and 0.44 dB, 1,000 blocks each | about 10 minutes | Python |
 | `make bler-rtl` | the RTL decoder over 300 blocks at 0.43 dB; fails above 45 block errors | 4 minutes idle, 14 loaded | Verilator, Python |
 | `make fullload` | four carriers at 64QAM for eight subframes, early stop on and off | 12 minutes (`FULL_WORKERS=4`), 61 loaded | top-level simulator |
+| `make toff-sweep` | clean jobs of every M on four carriers at levels within 6 dB of nominal, `TIMING_OFFSET` against its definition, per M (`TOFF_SEED`, `TOFF_CASES`) | 21 minutes loaded | top-level simulator, Python |
 | `make synth UNIT=<module>` | unit synthesis and slow-corner timing (`MH_REDUCED=1` for the layout's reduction; `make -f syn/synth.mk synth-netlist`, `synth-libs` or `synth-timing` runs one step); flat `mh_bdm` without `UNIT`, which does not finish | 2 minutes (`mh_bus`) to 43 (`mh_idft`) | `FLOW_HOME` |
 | `make synth-whole` | the glue of `mh_bdm` (`synth-glue`) linked with the unit netlists and timed | 19 to 25 minutes, 4.7 GB in OpenSTA | `FLOW_HOME` |
 | `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | half an hour to 3.5 hours, up to 19 GB | `FLOW_HOME` |
