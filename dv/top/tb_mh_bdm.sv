@@ -1205,7 +1205,6 @@ module tb_mh_bdm #(
       end
       car_tvalid[c] <= 1'b1;
       do @(posedge clk); while (!blk.car_tready[c]);
-      car_tvalid[c] <= 1'b0;
       reset_kick[c] = 1'b0;
       if (!filler) begin
         if (samples[c][index][32]) begin
@@ -1214,6 +1213,9 @@ module tb_mh_bdm #(
         end
         index++;
       end
+      // Valid stays high into a sample of the next cycle. Verilator orders two writes of one bit
+      // in one time step by their place in the source, so a clear here would win over the set.
+      if (sample_period > 1 || !carriers_run || index >= samples[c].size()) car_tvalid[c] <= 1'b0;
       repeat (sample_period - 1) @(posedge clk);
     end
   endtask
