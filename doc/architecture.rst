@@ -51,7 +51,7 @@ Units
      - bias removal, max-log LLRs scaled by SINR, Gold descrambling
      - 1 QAM symbol/cycle
    * - mh_rrec
-     - segmentation for validation, inverse bit selection into the staging buffer, drain in trellis order
+     - segmentation for validation, job queue, inverse bit selection into the staging buffer, drain in trellis order
      - 2 LLRs/cycle in, 4 trellis steps/cycle out
    * - mh_harq
      - process table, stored-buffer fetch, saturating combining, write-back, decoder feed
@@ -276,6 +276,22 @@ K+, K-, C-, F and E_r from the TB size, Qm and M with shift-and-subtract steps
 in under 200 cycles, before the job takes any resource. Descriptors that need
 ``C > 32`` or an E_r above 32 times the code block's ``3(K + 4)`` positions are
 illegal, which keeps the staging accumulators at 11 bits.
+
+mh_rrec takes a job from mh_ctl when the job enters the front end. Its soft
+values follow at least 8,400 cycles later, the time every symbol spends in
+mh_idft, and until then the job waits in a queue, oldest first. The queue has
+one entry per job slot. mh_ctl admits a job into a slot only after every unit
+has let the slot go, so no slot is queued twice, the queue is never full and an
+offer is taken in the cycle it is made. The budget alone needs about 50
+entries, the 8,400 cycles divided by the 168-cycle front-end pass of a QPSK job
+of one resource block. The slot numbers of the queue are held in flip-flops and
+the job records in a one-read-one-write RAM addressed by slot. The oldest job
+is read in the cycle after the current job has accumulated its last code block
+and becomes current with the read data. A kill takes its job out of the queue
+at the end of the kill cycle, wherever the job stands, and the entries behind
+it move up. The slot of a queued job counts as busy until the job becomes
+current or is killed, and from then on the current job and its staging slots
+hold it.
 
 The circular buffer that mh_rrec inverts is the one of "Analysis of Circular
 Buffer Rate Matching for LTE Turbo Code", section II: three streams of
@@ -830,6 +846,9 @@ Budgets
    * - channel buffer
      - 2 x 2 x 1,200 x 32 bits
      - single-port
+   * - rate recovery job queue
+     - 64 x 195 bits
+     - one-read-one-write, one job record per slot
    * - staging buffer
      - 2 x 6,176 x 3 x 12 bits
      - single-port, four banks of two halves per slot, three streams per word

@@ -57,8 +57,9 @@ ctl_killed: $(LOCK_PKG)
 tdec_input:
 	$(SBY) -f --prefix $(BUILD)/mh_tdec_input mh_tdec_input.sby prove cover
 
-# the drain order of mh_rrec, in every state reachable from reset
-rrec_order:
+# the drain order of mh_rrec, in every state reachable from reset, and its job queue with four
+# job slots
+rrec_order: $(SLOTS4_PKG)
 	$(SBY) -f --prefix $(BUILD)/mh_rrec_order mh_rrec_order.sby
 
 # deliberate test bugs on copies in the build folder: each proof must fail on its copy with a

@@ -24,7 +24,7 @@ module mh_rrec_order_formal
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the drain order is under proof
+  // only the drain order and the job queue are under proof
   logic                           o_be_job_ready;
   logic                           o_llr_ready;
   logic                           o_stg_valid;
@@ -111,6 +111,41 @@ module mh_rrec_order_formal
   assign h_drain = dut.drain_active == (drain_count != '0) && drain_count <= 2'd1 &&
       (!dut.drain_active || dut.ss_r[dut.drain_slot_r] == STATE_DRAIN);
 
+  // The job queue keeps one entry per queued job, in a gap-free run from entry 0, and matches
+  // the busy bitmap of queued slots, so a killed slot leaves both in the cycle after its kill.
+  // The queue task assumes what mh_ctl guarantees: an offer names a slot that no unit holds
+  // and never meets that slot's kill.
+  localparam int DEPTH = N_JOB_SLOTS;
+
+  logic p_queue_gap_free;
+  logic p_queue_distinct;
+  logic p_queue_bitmap;
+  logic p_queue_killed;
+  logic past_kill_valid_r = 1'b0;
+  logic [SLOT_W-1:0] past_kill_slot_r;
+  logic [N_JOB_SLOTS-1:0] decoded;
+
+  always_ff @(posedge i_clk) begin
+    past_kill_valid_r <= i_rst_n && i_kill_valid;
+    past_kill_slot_r  <= i_kill_slot;
+  end
+
+  always_comb begin
+    decoded = '0;
+    p_queue_distinct = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (dut.queue_valid_r[i]) decoded[dut.queue_slot_r[i]] = 1'b1;
+      for (int j = i + 1; j < DEPTH; j++) begin
+        if (dut.queue_valid_r[j] && dut.queue_slot_r[i] == dut.queue_slot_r[j])
+          p_queue_distinct = 1'b0;
+      end
+    end
+  end
+
+  assign p_queue_gap_free = (dut.queue_valid_r & (dut.queue_valid_r + 1'b1)) == '0;
+  assign p_queue_bitmap   = decoded == dut.queued_r;
+  assign p_queue_killed   = !(past_kill_valid_r && dut.queued_r[past_kill_slot_r]);
+
 `ifdef FORMAL
   logic started_r = 1'b0;
 
@@ -131,12 +166,31 @@ module mh_rrec_order_formal
     end
   end
 
+`ifdef QUEUE_PROOF
+  always_comb begin
+    if (i_be_job_valid) assume (!o_busy[i_be_job.slot]);
+    if (i_be_job_valid && i_kill_valid) assume (i_kill_slot != i_be_job.slot);
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (p_queue_gap_free);
+      assert (p_queue_distinct);
+      assert (p_queue_bitmap);
+      assert (p_queue_killed);
+    end
+  end
+`endif
+
 `else
   a_order_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_order_single);
   a_helpers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       h_states && h_order_full && h_order_head && h_drain && h_settle);
+  a_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_queue_gap_free && p_queue_distinct && p_queue_bitmap && p_queue_killed);
 `endif
 
 endmodule

@@ -495,8 +495,8 @@ module mh_ctl
   assign kill_pick_valid = |(pend_r & ~kill_lock);
   assign kill_pick = first_one(pend_r & ~kill_lock);
 
-  // A job killed while it is offered is withdrawn in the cycle its kill goes out. mh_rrec takes
-  // a job only when its current one is done, so the kill must not wait for the hand-over.
+  // A job killed while it is offered is withdrawn in the cycle its kill goes out, so that a unit
+  // that holds off an offer never delays the kill.
   assign dsp_withdraw = (dsp_state_r == D_SEND) && kill_pick_valid && (kill_pick == dsp_slot_r);
 
   always_ff @(posedge i_clk) begin

@@ -82,9 +82,27 @@ module mh_rrec
     CB_RUN
   } cb_state_e;
 
+  // Every queued job holds its own slot, so with one entry per slot the queue is never full.
+  // The budget needs about 50 entries, the 8,400 cycles that a symbol spends in mh_idft over the
+  // 168-cycle pass of a QPSK job of one resource block.
+  localparam int JOB_QUEUE_DEPTH = N_JOB_SLOTS;
+
+  // job queue, oldest at entry 0
+  logic [JOB_QUEUE_DEPTH-1:0] queue_valid_r;
+  logic [JOB_QUEUE_DEPTH-1:0][SLOT_W-1:0] queue_slot_r;
+  logic [JOB_QUEUE_DEPTH-1:0] queue_kill;
+  logic [JOB_QUEUE_DEPTH-1:0] queue_kill_upto;
+  logic [JOB_QUEUE_DEPTH-1:0] queue_valid_shift;
+  logic [JOB_QUEUE_DEPTH-1:0][SLOT_W-1:0] queue_slot_shift;
+  logic [JOB_QUEUE_DEPTH-1:0] queue_push_at;
+  logic [N_JOB_SLOTS-1:0] queued_r;
+  logic job_take;
+  logic job_pop;
+  logic load_valid_r;
+  logic [SLOT_W-1:0] load_slot_r;
+  be_job_t load_job;
+
   // job registers
-  logic pend_valid_r;
-  be_job_t pend_r;
   logic cur_valid_r;
   // modulation and allocation are not needed here because the block sizes come with the job
   /* verilator lint_off UNUSEDSIGNAL */
@@ -214,32 +232,111 @@ module mh_rrec
   end
 
   // job queue
-  assign o_be_job_ready = !pend_valid_r && init_done_r;
+  assign o_be_job_ready = !queue_valid_r[JOB_QUEUE_DEPTH-1] && init_done_r;
+  assign job_take = i_be_job_valid && o_be_job_ready;
+  assign job_pop = queue_valid_r[0] && !queue_kill[0] && !cur_valid_r && !load_valid_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r <= 1'b0;
-      cur_valid_r <= 1'b0;
-      killed_r <= '0;
-    end else begin
-      killed_r <= killed_r | kill_now;
-      if (i_be_job_valid && o_be_job_ready) begin
-        pend_valid_r <= 1'b1;
-        killed_r[i_be_job.slot] <= 1'b0;
-      end else if (pend_valid_r && kill_now[pend_r.slot]) begin
-        pend_valid_r <= 1'b0;
-      end else if (pend_valid_r && !cur_valid_r) begin
-        pend_valid_r <= 1'b0;
-      end
-      if (cur_valid_r && kill_now[cur_r.slot]) cur_valid_r <= 1'b0;
-      else if (cb_state_r == CB_RUN && acc_done && cb_r == cur_r.seg.c - 1'b1) cur_valid_r <= 1'b0;
-      else if (!cur_valid_r && pend_valid_r && !kill_now[pend_r.slot]) cur_valid_r <= 1'b1;
+  // Parity kills only ever name jobs that hold a staging slot, so the queue follows i_kill alone.
+  // At most one entry matches, because queued slots are distinct.
+  always_comb begin
+    for (int j = 0; j < JOB_QUEUE_DEPTH; j++) begin
+      queue_kill[j] = i_kill_valid && queue_valid_r[j] && queue_slot_r[j] == i_kill_slot;
+    end
+    for (int j = 0; j < JOB_QUEUE_DEPTH; j++) begin
+      queue_kill_upto[j] = |(queue_kill << (JOB_QUEUE_DEPTH - 1 - j));
+    end
+  end
+
+  // Close the gaps left by the pop and the kill. An entry moves down by the number of entries
+  // removed at or below its new place, at most two.
+  always_comb begin
+    logic [JOB_QUEUE_DEPTH+1:0] valid_pad;
+    logic [JOB_QUEUE_DEPTH+1:0][SLOT_W-1:0] slot_pad;
+    logic [JOB_QUEUE_DEPTH:0] upto_pad;
+    logic upto;
+    valid_pad = {2'b00, queue_valid_r};
+    slot_pad  = {{2 * SLOT_W{1'b0}}, queue_slot_r};
+    upto_pad  = {queue_kill_upto[JOB_QUEUE_DEPTH-1], queue_kill_upto};
+    for (int j = 0; j < JOB_QUEUE_DEPTH; j++) begin
+      upto = job_pop ? upto_pad[j+1] : upto_pad[j];
+      case ({
+        job_pop, upto
+      })
+        2'b00: begin
+          queue_valid_shift[j] = valid_pad[j];
+          queue_slot_shift[j]  = slot_pad[j];
+        end
+        2'b01, 2'b10: begin
+          queue_valid_shift[j] = valid_pad[j+1];
+          queue_slot_shift[j]  = slot_pad[j+1];
+        end
+        default: begin
+          queue_valid_shift[j] = valid_pad[j+2];
+          queue_slot_shift[j]  = slot_pad[j+2];
+        end
+      endcase
+    end
+    for (int j = 0; j < JOB_QUEUE_DEPTH; j++) begin
+      queue_push_at[j] = job_take && !queue_valid_shift[j] && (j == 0 || queue_valid_shift[j-1]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_be_job_valid && o_be_job_ready) pend_r <= i_be_job;
-    if (!cur_valid_r && pend_valid_r) cur_r <= pend_r;
+    if (!i_rst_n) queue_valid_r <= '0;
+    else queue_valid_r <= queue_valid_shift | queue_push_at;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < JOB_QUEUE_DEPTH; j++) begin
+      queue_slot_r[j] <= queue_push_at[j] ? i_be_job.slot : queue_slot_shift[j];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+    end else begin
+      logic [N_JOB_SLOTS-1:0] queued;
+      queued = queued_r & ~kill_in;
+      if (job_pop) queued[queue_slot_r[0]] = 1'b0;
+      if (job_take) queued[i_be_job.slot] = 1'b1;
+      queued_r <= queued;
+    end
+  end
+
+  // queued jobs, by slot
+  mh_ram_1r1w #(
+      .WIDTH($bits(be_job_t)),
+      .DEPTH(N_JOB_SLOTS)
+  ) u_job_ram (
+      .i_clk  (i_clk),
+      .i_we   (job_take),
+      .i_waddr(i_be_job.slot),
+      .i_wdata(i_be_job),
+      .i_re   (job_pop),
+      .i_raddr(queue_slot_r[0]),
+      .o_rdata(load_job)
+  );
+
+  // current job, loaded from the queue in the cycle after the pop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_valid_r <= 1'b0;
+      cur_valid_r <= 1'b0;
+      killed_r <= '0;
+    end else begin
+      killed_r <= killed_r | kill_now;
+      if (job_take) killed_r[i_be_job.slot] <= 1'b0;
+      load_valid_r <= job_pop;
+      if (cur_valid_r && kill_now[cur_r.slot]) cur_valid_r <= 1'b0;
+      else if (cb_state_r == CB_RUN && acc_done && cb_r == cur_r.seg.c - 1'b1) cur_valid_r <= 1'b0;
+      else if (load_valid_r && !kill_now[load_slot_r]) cur_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_pop) load_slot_r <= queue_slot_r[0];
+    if (load_valid_r) cur_r <= load_job;
   end
 
   // llr routing; groups of a killed job are dropped
@@ -641,8 +738,8 @@ module mh_rrec
   end
 
   always_comb begin
-    o_busy = '0;
-    if (pend_valid_r) o_busy[pend_r.slot] = 1'b1;
+    o_busy = queued_r;
+    if (load_valid_r) o_busy[load_slot_r] = 1'b1;
     if (cur_valid_r) o_busy[cur_r.slot] = 1'b1;
     for (int s = 0; s < N_STAGE_SLOTS; s++) begin
       if (ss_owned_r[s]) o_busy[ss_job_r[s]] = 1'b1;
@@ -727,6 +824,78 @@ module mh_rrec
       drain_rd_en |-> ss_r[drain_slot_r] == SS_DRAIN);
   a_order_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count_r <= 2'd2);
+  // admission order and kills, for the queue checks
+  logic [31:0] take_count_r;
+  logic [N_JOB_SLOTS-1:0][31:0] take_stamp_r;
+  logic [31:0] pop_stamp_r;
+  logic pop_seen_r;
+  logic kill_seen_r;
+  logic [SLOT_W-1:0] kill_seen_slot_r;
+  logic queue_in_order;
+  logic queue_distinct;
+  logic [N_JOB_SLOTS-1:0] queue_decoded;
+  logic [N_JOB_SLOTS-1:0] parity_only_kill;
+  logic [N_JOB_SLOTS-1:0] waiting;
+  logic [N_JOB_SLOTS-1:0] held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_count_r <= '0;
+      pop_seen_r   <= 1'b0;
+      kill_seen_r  <= 1'b0;
+    end else begin
+      if (job_take) begin
+        take_stamp_r[i_be_job.slot] <= take_count_r;
+        take_count_r <= take_count_r + 1'b1;
+      end
+      if (job_pop) begin
+        pop_stamp_r <= take_stamp_r[queue_slot_r[0]];
+        pop_seen_r  <= 1'b1;
+      end
+      kill_seen_r <= i_kill_valid;
+    end
+    kill_seen_slot_r <= i_kill_slot;
+  end
+
+  always_comb begin
+    queue_in_order = 1'b1;
+    queue_decoded  = '0;
+    for (int j = 0; j < JOB_QUEUE_DEPTH; j++) begin
+      if (queue_valid_r[j]) queue_decoded[queue_slot_r[j]] = 1'b1;
+      if (j > 0 && queue_valid_r[j] &&
+          take_stamp_r[queue_slot_r[j]] <= take_stamp_r[queue_slot_r[j-1]])
+        queue_in_order = 1'b0;
+    end
+    queue_distinct = queue_decoded == queued_r && $countones(queued_r) == $countones(queue_valid_r);
+    parity_only_kill = kill_now & ~kill_in;
+    waiting = queued_r;
+    if (load_valid_r) waiting[load_slot_r] = 1'b1;
+    held = waiting;
+    if (cur_valid_r) held[cur_r.slot] = 1'b1;
+  end
+
+  a_queue_gap_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (queue_valid_r & (queue_valid_r + 1'b1)) == '0);
+  a_queue_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_distinct);
+  // every queued job holds its own slot, so an offer never finds the queue full
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_be_job_valid && init_done_r |-> !queue_valid_r[JOB_QUEUE_DEPTH-1]);
+  a_queue_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_in_order);
+  a_pop_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_pop && pop_seen_r |-> take_stamp_r[queue_slot_r[0]] > pop_stamp_r);
+  a_take_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_take |-> !kill_in[i_be_job.slot] && !o_busy[i_be_job.slot]);
+  // parity kills name only jobs with a staging slot, which the queue leaves out
+  a_parity_kill_not_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parity_only_kill & waiting) == '0);
+  a_killed_job_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kill_seen_r |-> !held[kill_seen_slot_r]);
   a_job_ends_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cb_state_r == CB_RUN && acc_done && cb_r == cur_r.seg.c - 1'b1 |-> i_llr_valid == 1'b0 ||

@@ -72,9 +72,9 @@ def llr_value(mode):
 
 class Job:
     def __init__(self, slot, qm, rv, k_plus, k_minus=0, c=1, c_minus=0, e_list=None,
-                 mode="rand", kill_at=-1, inject=0, stall=0, table=0, withdraw=0):
+                 mode="rand", kill_at=-1, inject=0, stall=0, table=0, withdraw=0, burst=0):
         self.slot, self.qm, self.rv, self.table = slot, qm, rv, table
-        self.withdraw = withdraw
+        self.withdraw, self.burst = withdraw, burst
         self.k_plus, self.k_minus, self.c, self.c_minus = k_plus, k_minus, c, c_minus
         self.e_list = e_list
         self.mode, self.kill_at, self.inject, self.stall = mode, kill_at, inject, stall
@@ -181,6 +181,30 @@ def main():
     jobs.append(Job(52, 2, 1, 1056, e_list=[3000], inject=1, withdraw=2, table=2))
     jobs.append(Job(53, 4, 2, 1056, e_list=[4 * 800], withdraw=3, table=2))
 
+    # Small jobs offered back to back while the soft values of the first are held, placed last.
+    # The first is killed part way through its block (burst 3), queued jobs at the head, in the
+    # middle and at the tail are killed (burst 2), the middle slot takes a new job once it is
+    # free again (burst 4), and one queued job is killed in the cycle in which the job after the
+    # first leaves the queue (burst 5).
+    n_burst = 60
+    burst_rng = random.Random(17)
+    for b in range(n_burst + 1):
+        k = burst_rng.choice((40, 64, 104))
+        e = burst_rng.choice((288, 576))
+        if b == 0:
+            kind, kill_at = 3, 100
+        elif b in (1, n_burst // 2, n_burst - 1):
+            kind, kill_at = 2, -5
+        elif b == n_burst:
+            kind, kill_at = 4, -1
+        elif b == 45:
+            kind, kill_at = 5, -5
+        else:
+            kind, kill_at = 1, -1
+        slot = n_burst // 2 if b == n_burst else b
+        jobs.append(Job(slot, 2, burst_rng.randrange(4), k, e_list=[e], kill_at=kill_at,
+                        burst=kind))
+
     with open(out / "rrec_jobs.txt", "w") as fj, open(out / "rrec_llr.txt", "w") as fl, \
             open(out / "rrec_expect.txt", "w") as fe:
         nblocks = 0
@@ -191,7 +215,7 @@ def main():
                 job.slot, job.qm, job.rv, job.c, job.c_minus, job.k_plus, job.k_minus,
                 idx_of_k(job.k_plus), idx_of_k(job.k_minus) if job.k_minus else 0,
                 job.e_small, job.e_large, job.n_small, total, job.kill_at, job.inject,
-                job.stall, job.table, job.withdraw)) + "\n")
+                job.stall, job.table, job.withdraw, job.burst)) + "\n")
             for r in range(job.c):
                 k = job.k_minus if r < job.c_minus else job.k_plus
                 e = job.e_list[r]

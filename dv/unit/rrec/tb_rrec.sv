@@ -2,7 +2,7 @@ module tb_rrec;
   import mh_pkg::*;
 
   localparam int WATCHDOG = 3_000_000;
-  localparam int MAX_JOBS = 256;
+  localparam int MAX_JOBS = 320;
   localparam int MAX_LLR = 800_000;
   localparam int MAX_TABLES = 8;
   localparam int RERUN_SLOT = 10;
@@ -120,6 +120,7 @@ module tb_rrec;
   int job_stall[MAX_JOBS];
   int job_table[MAX_JOBS];
   int job_withdraw[MAX_JOBS];
+  int job_burst[MAX_JOBS];
   int rv_table[MAX_TABLES][4];
   int n_tables = 0;
   int cur_table = 0;
@@ -161,7 +162,7 @@ module tb_rrec;
 
   // Register writes that the withdrawal cases place at a given cycle. Each withdraws the
   // injection held, and arms a new one where asked, as mh_regs presents a PARITY_INJECT write.
-  int timed_write_at[2] = '{-1, -1};
+  int timed_write_at [2] = '{-1, -1};
   bit timed_write_arm[2] = '{0, 0};
   assign dut_parity_clear = parity_clear || cycle == timed_write_at[0] || cycle == timed_write_at[1];
   assign dut_parity_inject = parity_inject || (cycle == timed_write_at[0] && timed_write_arm[0]) ||
@@ -216,7 +217,7 @@ module tb_rrec;
 
   // inject and stall marks of the job that last took each slot
   int slot_inject[N_JOB_SLOTS];
-  int slot_stall[N_JOB_SLOTS];
+  int slot_stall [N_JOB_SLOTS];
 
   function automatic int job_inject_slot(input int slot);
     return slot_inject[slot];
@@ -250,8 +251,8 @@ module tb_rrec;
 
   always @(posedge i_clk) begin
     int head, count, pushed;
-    head = kill_q_head;
-    count = kill_q_count;
+    head   = kill_q_head;
+    count  = kill_q_count;
     pushed = 0;
     if (!other_kill && count != 0) begin
       head = (head + 1) % KILL_QUEUE;
@@ -318,10 +319,14 @@ module tb_rrec;
     draw = ready_random.range(0, 2);
     ready_r <= !stall_mode || draw != 0;
   end
-  assign stg_ready = !sweep_hold && (job_stall_slot(int'(stg_hdr.slot)) == 2 ||
-      ((job_inject_slot(int'(stg_hdr.slot)) > 1 ? cycle % 4 == 0 : ready_r) &&
-       !u_dut.drain_parity_err && late_count == 0 &&
-       !(parity_err_valid && job_inject_slot(int'(parity_err_slot)) > 1)));
+  assign stg_ready = !sweep_hold && (job_stall_slot(
+      int'(stg_hdr.slot)
+  ) == 2 || ((job_inject_slot(
+      int'(stg_hdr.slot)
+  ) > 1 ? cycle % 4 == 0 : ready_r) && !u_dut.drain_parity_err && late_count == 0 &&
+      !(parity_err_valid && job_inject_slot(
+      int'(parity_err_slot)
+  ) > 1)));
 
   // After the drain finds a parity error, at most the beat already formed is taken, and the last
   // beat of that block never is.
@@ -352,7 +357,8 @@ module tb_rrec;
   stage_beat_t held_beat_r;
   always @(posedge i_clk) begin
     if (i_rst_n && held_r && !(stg_valid && stg_hdr == held_hdr_r && stg == held_beat_r))
-      error($sformatf("slot %0d: staged beat withdrawn or changed before it was taken", held_hdr_r.slot));
+      error($sformatf(
+            "slot %0d: staged beat withdrawn or changed before it was taken", held_hdr_r.slot));
     held_r <= i_rst_n && stg_valid && !stg_ready && !(kill_valid && kill_slot == stg_hdr.slot) &&
         !stg_rerun;
     held_hdr_r <= stg_hdr;
@@ -461,7 +467,7 @@ module tb_rrec;
     fd = $fopen("rrec_jobs.txt", "r");
     while ($fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         job_slot[n_jobs],
         job_qm[n_jobs],
         job_rv[n_jobs],
@@ -479,8 +485,9 @@ module tb_rrec;
         job_inject[n_jobs],
         job_stall[n_jobs],
         job_table[n_jobs],
-        job_withdraw[n_jobs]
-    ) == 18)
+        job_withdraw[n_jobs],
+        job_burst[n_jobs]
+    ) == 19)
     n_jobs++;
     $fclose(fd);
     fd = $fopen("rrec_llr.txt", "r");
@@ -568,9 +575,9 @@ module tb_rrec;
     stall_mode = 0;
     @(posedge i_clk);
     killed_slot[SWEEP_DRAIN_SLOT] = 1'b1;
-    killed_slot[SWEEP_ACC_SLOT] = 1'b1;
+    killed_slot[SWEEP_ACC_SLOT]   = 1'b1;
     slot_inject[SWEEP_DRAIN_SLOT] = 1;
-    slot_inject[SWEEP_ACC_SLOT] = 1;
+    slot_inject[SWEEP_ACC_SLOT]   = 1;
     sweep_hold <= 1'b1;
     sweep_job(SWEEP_DRAIN_SLOT, 1056, 92, 3000, 4, arm_cycle);
     while (!(stg_valid && int'(stg_hdr.slot) == SWEEP_DRAIN_SLOT)) @(posedge i_clk);
@@ -589,34 +596,39 @@ module tb_rrec;
            cycle - start < SWEEP_BOUND)
       @(posedge i_clk);
     foreach (sweep_reports[s])
-    if ((s == SWEEP_ACC_SLOT || s == SWEEP_DRAIN_SLOT) && sweep_reports[s] == 0) begin
-      error($sformatf("sweep %0d: slot %0d poisoned and never reported", release_at, s));
-      kill_req <= 1'b1;
-      kill_req_slot <= SLOT_W'(s);
-      @(posedge i_clk);
-      kill_req <= 1'b0;
-    end
+      if ((s == SWEEP_ACC_SLOT || s == SWEEP_DRAIN_SLOT) && sweep_reports[s] == 0) begin
+        error($sformatf("sweep %0d: slot %0d poisoned and never reported", release_at, s));
+        kill_req <= 1'b1;
+        kill_req_slot <= SLOT_W'(s);
+        @(posedge i_clk);
+        kill_req <= 1'b0;
+      end
     last_report = sweep_report_cycle[SWEEP_ACC_SLOT] > sweep_report_cycle[SWEEP_DRAIN_SLOT] ?
         sweep_report_cycle[SWEEP_ACC_SLOT] : sweep_report_cycle[SWEEP_DRAIN_SLOT];
     while ((busy[SWEEP_ACC_SLOT] || busy[SWEEP_DRAIN_SLOT]) && cycle - last_report < SWEEP_BOUND)
       @(posedge i_clk);
     if (busy[SWEEP_ACC_SLOT] || busy[SWEEP_DRAIN_SLOT])
-      error($sformatf("sweep %0d: slot still busy %0d cycles after its parity error", release_at,
-                      SWEEP_BOUND));
+      error($sformatf(
+            "sweep %0d: slot still busy %0d cycles after its parity error", release_at, SWEEP_BOUND
+            ));
     repeat (8) @(posedge i_clk);
     foreach (sweep_reports[s])
-    if (sweep_reports[s] > 1)
-      error($sformatf("sweep %0d: slot %0d reported %0d times", release_at, s, sweep_reports[s]));
-    report_acc = sweep_report_cycle[SWEEP_ACC_SLOT] - start;
+      if (sweep_reports[s] > 1)
+        error($sformatf("sweep %0d: slot %0d reported %0d times", release_at, s, sweep_reports[s]));
+    report_acc   = sweep_report_cycle[SWEEP_ACC_SLOT] - start;
     report_drain = sweep_report_cycle[SWEEP_DRAIN_SLOT] - start;
-    drain_found = sweep_drain_cycle - start;
-    $display("sweep release %0d: accumulation error at %0d, drain error found at %0d and reported at %0d, drain killed at %0d, held %0d cycles",
-             release_at, report_acc, drain_found, report_drain,
-             sweep_kill_cycle[SWEEP_DRAIN_SLOT] - start,
-             sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle);
+    drain_found  = sweep_drain_cycle - start;
+    $display(
+        "sweep release %0d: accumulation error at %0d, drain error found at %0d and reported at %0d, drain killed at %0d, held %0d cycles",
+        release_at, report_acc, drain_found, report_drain,
+        sweep_kill_cycle[SWEEP_DRAIN_SLOT] - start,
+        sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle);
     if (sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle > N_JOB_SLOTS + 8)
-      error($sformatf("sweep %0d: held drain waited %0d cycles for its kill", release_at,
-                      sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle));
+      error($sformatf(
+            "sweep %0d: held drain waited %0d cycles for its kill",
+            release_at,
+            sweep_kill_cycle[SWEEP_DRAIN_SLOT] - sweep_drain_cycle
+            ));
   endtask
 
   // A first run with the drain let go late gives each error's report cycle on its own; the
@@ -627,17 +639,25 @@ module tb_rrec;
     int acc, drain, found, hits;
     sweep_on = 1;
     sweep_run(SWEEP_CALIBRATE, acc_alone, drain_alone, found_alone);
-    delay = drain_alone - SWEEP_CALIBRATE;
+    delay  = drain_alone - SWEEP_CALIBRATE;
     center = acc_alone - delay;
     if (drain_alone <= acc_alone || center < SWEEP_SPAN)
-      error($sformatf("sweep: drain released at %0d reported at %0d, accumulation at %0d",
-                      SWEEP_CALIBRATE, drain_alone, acc_alone));
+      error($sformatf(
+            "sweep: drain released at %0d reported at %0d, accumulation at %0d",
+            SWEEP_CALIBRATE,
+            drain_alone,
+            acc_alone
+            ));
     hits = 0;
     for (int offset = -SWEEP_SPAN; offset <= SWEEP_SPAN; offset++) begin
       sweep_run(center + offset, acc, drain, found);
       if (acc != acc_alone)
-        $display("sweep release %0d: accumulation report moved from %0d to %0d", center + offset,
-                 acc_alone, acc);
+        $display(
+            "sweep release %0d: accumulation report moved from %0d to %0d",
+            center + offset,
+            acc_alone,
+            acc
+        );
       // a hit is a run in which the drain error, at its own report delay, meets the
       // accumulation error at the report port
       if (found + drain_alone - found_alone == acc_alone) begin
@@ -646,8 +666,8 @@ module tb_rrec;
                  center + offset, acc_alone, acc, drain);
       end
     end
-    $display("sweep: %0d of %0d runs put both parity errors in the same cycle",
-             hits, 2 * SWEEP_SPAN + 1);
+    $display("sweep: %0d of %0d runs put both parity errors in the same cycle", hits,
+             2 * SWEEP_SPAN + 1);
     if (hits == 0) error("sweep: no run put both parity errors in the same cycle");
     if (sweep_other != 0) error($sformatf("sweep: %0d parity errors on other slots", sweep_other));
     sweep_on = 0;
@@ -764,8 +784,9 @@ module tb_rrec;
     timed_offer(timed_group(n));
     n += 2;
     if (llr_taken_cycle != taken_at)
-      error($sformatf("timed run: armed group offered for cycle %0d, taken at %0d", taken_at,
-                      llr_taken_cycle));
+      error($sformatf(
+            "timed run: armed group offered for cycle %0d, taken at %0d", taken_at, llr_taken_cycle
+            ));
 
     // the next group, then the rest back to back
     next_at = taken_at + gap;
@@ -773,8 +794,11 @@ module tb_rrec;
     while (n < TIMED_E && timed_error_slots.size() == 0) begin
       timed_offer(timed_group(n));
       if (n == 2 * TIMED_GROUP + 2 && llr_taken_cycle != next_at)
-        error($sformatf("timed run: group after the armed one offered for cycle %0d, taken at %0d",
-                        next_at, llr_taken_cycle));
+        error($sformatf(
+              "timed run: group after the armed one offered for cycle %0d, taken at %0d",
+              next_at,
+              llr_taken_cycle
+              ));
       n += 2;
     end
 
@@ -782,15 +806,15 @@ module tb_rrec;
     start = cycle;
     @(negedge i_clk);
     while (busy[TIMED_SLOT] && cycle - start < TIMED_BOUND) @(negedge i_clk);
-    if (busy[TIMED_SLOT]) error($sformatf("timed run: slot busy %0d cycles after its last group",
-                                          TIMED_BOUND));
+    if (busy[TIMED_SLOT])
+      error($sformatf("timed run: slot busy %0d cycles after its last group", TIMED_BOUND));
     repeat (8) @(negedge i_clk);
     timed_on = 0;
     timed_write_at[0] = -1;
     timed_write_at[1] = -1;
     if (inject_pending) error("timed run: an arm is still pending at the end");
     reports = timed_reports;
-    errors = 0;
+    errors  = 0;
     foreach (timed_error_slots[i]) begin
       if (timed_error_slots[i] == TIMED_SLOT) errors++;
       else error($sformatf("timed run: parity error on slot %0d", timed_error_slots[i]));
@@ -813,14 +837,19 @@ module tb_rrec;
     $display("timed %s: injected writes reported at%s, parity errors %0d, blocks out %0d", name,
              reports.size() != 0 ? seen : " none", errors, lasts);
     if (!same)
-      error($sformatf("timed %s: injected writes reported at%s, expected at%s", name,
-                      reports.size() != 0 ? seen : " none", want.size() != 0 ? expected : " none"));
+      error($sformatf(
+            "timed %s: injected writes reported at%s, expected at%s",
+            name,
+            reports.size() != 0 ? seen : " none",
+            want.size() != 0 ? expected : " none"
+            ));
     if (want.size() == 0 && (errors != 0 || lasts != 1))
-      error($sformatf("timed %s: clean block expected, parity errors %0d, blocks out %0d", name,
-                      errors, lasts));
+      error($sformatf(
+            "timed %s: clean block expected, parity errors %0d, blocks out %0d", name, errors, lasts
+            ));
     if (want.size() != 0 && (errors != 1 || lasts != 0))
-      error($sformatf("timed %s: one parity error expected, seen %0d, blocks out %0d", name,
-                      errors, lasts));
+      error($sformatf(
+            "timed %s: one parity error expected, seen %0d, blocks out %0d", name, errors, lasts));
   endtask
 
   task automatic withdrawal_timing();
@@ -834,8 +863,9 @@ module tb_rrec;
     // store cycle, counted from the armed group
     timed_run(0, 0, 0, TIMED_GAP, taken_at, reports, errors, lasts);
     if (reports.size() != 1 || errors != 1) begin
-      error($sformatf("timed: calibration run gave %0d reports and %0d parity errors",
-                      reports.size(), errors));
+      error($sformatf(
+            "timed: calibration run gave %0d reports and %0d parity errors", reports.size(), errors
+            ));
       return;
     end
     store = reports[0] - taken_at;
@@ -850,8 +880,10 @@ module tb_rrec;
       timed_run(1, store + offset, 0, TIMED_GAP, taken_at, reports, errors, lasts);
       want.delete();
       if (offset >= 0) want.push_back(store);
-      timed_expect($sformatf("withdrawal at store %s%0d", offset < 0 ? "-" : "+",
-                             offset < 0 ? -offset : offset), taken_at, reports, errors, lasts, want);
+      timed_expect(
+          $sformatf(
+          "withdrawal at store %s%0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset),
+          taken_at, reports, errors, lasts, want);
     end
 
     // A write that re-arms in the store cycle arms the next write, also when the next group
@@ -867,10 +899,193 @@ module tb_rrec;
     timed_expect("re-arm at store -1", taken_at, reports, errors, lasts, want);
   endtask
 
+  function automatic be_job_t make_job(input int j);
+    be_job_t job;
+    job = '0;
+    job.slot = SLOT_W'(job_slot[j]);
+    job.modulation = mod_e'((job_qm[j] - 2) / 2);
+    job.rv = 2'(job_rv[j]);
+    job.harq_proc = PROC_W'(j);
+    job.tb_size = TB_W'(j * 8);
+    job.seg.c = C_W'(job_c[j]);
+    job.seg.c_minus = C_W'(job_c_minus[j]);
+    job.seg.k_plus = K_W'(job_k_plus[j]);
+    job.seg.k_minus = K_W'(job_k_minus[j]);
+    job.seg.k_plus_idx = K_IDX_W'(job_kpi[j]);
+    job.seg.k_minus_idx = K_IDX_W'(job_kmi[j]);
+    job.seg.e_small = G_W'(job_e_small[j]);
+    job.seg.e_large = G_W'(job_e_large[j]);
+    job.seg.n_small = C_W'(job_n_small[j]);
+    return job;
+  endfunction
+
+  // Burst of small jobs, offered back to back while the soft values of the first are held for
+  // the 8,400 cycles that a symbol spends in mh_idft. At the smallest front-end pass of the
+  // budget, 168 cycles for a QPSK job of one resource block, 50 jobs can be on their way in that
+  // time, and the burst offers 60. mh_ctl offers a job to mh_chest and mh_rrec together, and the
+  // budget's setup allowance covers the dispatch and mh_chest, so mh_rrec must take each offer
+  // within a few cycles (BURST_TAKE_BOUND). A queued job's slot must stay busy, and a kill of a
+  // queued job must clear it in the next cycle (K of the completion bound).
+  localparam int BURST_SURVIVOR = 1;
+  localparam int BURST_QUEUE_KILL = 2;
+  localparam int BURST_CURRENT_KILL = 3;
+  localparam int BURST_READMIT = 4;
+  localparam int BURST_POP_KILL = 5;
+  localparam int BURST_HOLD = 8400;
+  localparam int BURST_TAKE_BOUND = 4;
+  localparam int BURST_GIVE_UP = 20_000;
+  bit burst_on = 0;
+  bit burst_live[N_JOB_SLOTS];
+  bit burst_kill_check[N_JOB_SLOTS];
+  int burst_kill_cycle[N_JOB_SLOTS];
+  int burst_first_taken = -1;
+  bit burst_offers_done = 0;
+  int burst_take_worst = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && burst_on) begin
+      for (int s = 0; s < N_JOB_SLOTS; s++) begin
+        if (burst_live[s] && !busy[s])
+          error($sformatf("burst: slot %0d of a waiting job not busy", s));
+        if (burst_kill_check[s] && cycle == burst_kill_cycle[s] + 1 && busy[s])
+          error($sformatf("burst: slot %0d still busy in the cycle after its kill", s));
+      end
+      if (kill_valid) burst_kill_cycle[kill_slot] <= cycle;
+      if (stg_valid && stg_ready && stg.last && stg_hdr.last_cb) burst_live[stg_hdr.slot] <= 0;
+    end
+  end
+
+  task automatic burst_kill(input int slot);
+    burst_live[slot] <= 0;
+    kill_req <= 1'b1;
+    kill_req_slot <= SLOT_W'(slot);
+    @(posedge i_clk);
+    kill_req <= 1'b0;
+  endtask
+
+  task automatic burst_offer(input int first, input int last);
+    int waited;
+    int queue_kills[$];
+    for (int j = first; j <= last; j++) begin
+      if (job_burst[j] == BURST_READMIT) begin
+        // the killed jobs leave the queue first, and the middle slot is taken again once free
+        be_job_valid <= 1'b0;
+        repeat (4) @(posedge i_clk);
+        for (int i = queue_kills.size() - 1; i >= 0; i--) begin
+          burst_kill(queue_kills[i]);
+          repeat (3) @(posedge i_clk);
+        end
+        while (busy[job_slot[j]]) @(posedge i_clk);
+      end
+      killed_slot[job_slot[j]] = job_burst[j] inside {BURST_QUEUE_KILL, BURST_CURRENT_KILL,
+                                                      BURST_POP_KILL};
+      burst_kill_check[job_slot[j]] = job_burst[j] inside {BURST_QUEUE_KILL, BURST_POP_KILL};
+      slot_inject[job_slot[j]] = 0;
+      slot_stall[job_slot[j]] = 0;
+      be_job_valid <= 1'b1;
+      be_job <= make_job(j);
+      @(posedge i_clk);
+      waited = 0;
+      while (!be_job_ready) begin
+        @(posedge i_clk);
+        waited++;
+        if (waited == BURST_TAKE_BOUND + 1)
+          error($sformatf(
+                "burst: job %0d (slot %0d) not taken within %0d cycles of its offer",
+                j - first,
+                job_slot[j],
+                BURST_TAKE_BOUND
+                ));
+        if (waited == BURST_GIVE_UP) begin
+          $display("TEST FAILED: burst job %0d (slot %0d) not taken after %0d cycles, errors %0d",
+                   j - first, job_slot[j], BURST_GIVE_UP, n_errors);
+          $finish;
+        end
+      end
+      if (waited > burst_take_worst) burst_take_worst = waited;
+      if (j == first) burst_first_taken = cycle;
+      burst_live[job_slot[j]] <= 1;
+      if (job_burst[j] == BURST_QUEUE_KILL) queue_kills.push_back(job_slot[j]);
+    end
+    be_job_valid <= 1'b0;
+    burst_offers_done = 1;
+  endtask
+
+  task automatic burst_feed(input int first, input int last, inout int pos);
+    llr_grp_t g;
+    int n;
+    int pop_kill_slot;
+    pop_kill_slot = -1;
+    for (int j = first; j <= last; j++)
+      if (job_burst[j] == BURST_POP_KILL) pop_kill_slot = job_slot[j];
+    while (burst_first_taken < 0 || cycle < burst_first_taken + BURST_HOLD) @(posedge i_clk);
+    for (int j = first; j <= last; j++) begin
+      if (job_burst[j] inside {BURST_QUEUE_KILL, BURST_POP_KILL}) begin
+        pos += job_total[j];
+        continue;
+      end
+      n = 0;
+      while (n < job_total[j]) begin
+        if (job_burst[j] == BURST_CURRENT_KILL && n >= job_kill_at[j]) begin
+          // The current job is killed with the others still queued. The next kill reaches the
+          // unit in the cycle in which the oldest queued job leaves the queue.
+          llr_valid <= 1'b0;
+          while (!burst_offers_done) @(posedge i_clk);
+          burst_kill(job_slot[j]);
+          if (pop_kill_slot >= 0) burst_kill(pop_kill_slot);
+          pos += job_total[j] - n;
+          break;
+        end
+        g = '0;
+        g.slot = SLOT_W'(job_slot[j]);
+        g.count = 4'(job_qm[j]);
+        g.last_job = n + job_qm[j] == job_total[j];
+        for (int i = 0; i < job_qm[j]; i++) g.llr[i] = llr_mem[pos+i];
+        pos += job_qm[j];
+        llr_valid <= 1'b1;
+        llr <= g;
+        @(posedge i_clk);
+        while (!llr_ready) @(posedge i_clk);
+        n += job_qm[j];
+      end
+    end
+    llr_valid <= 1'b0;
+  endtask
+
+  task automatic burst_run(input int first, inout int pos, inout int expected_blocks);
+    int last;
+    int start;
+    last = n_jobs - 1;
+    while (busy != '0) @(posedge i_clk);
+    for (int i = 0; i < 4; i++) rv_col[i] <= 7'(rv_table[job_table[first]][i]);
+    @(posedge i_clk);
+    cur_table = job_table[first];
+    table_used[cur_table] = 1'b1;
+    stall_mode = 0;
+    foreach (burst_kill_cycle[s]) begin
+      burst_live[s] = 0;
+      burst_kill_check[s] = 0;
+      burst_kill_cycle[s] = -1;
+    end
+    for (int j = first; j <= last; j++) if (job_kill_at[j] == -1) expected_blocks += job_c[j];
+    start = cycle;
+    burst_on = 1;
+    fork
+      burst_offer(first, last);
+      burst_feed(first, last, pos);
+    join
+    while (busy != '0) @(posedge i_clk);
+    burst_on = 0;
+    $display(
+        "burst: %0d jobs offered back to back, longest wait for a take %0d cycles, done in %0d cycles",
+        last - first + 1, burst_take_worst, cycle - start);
+  endtask
+
   // drivers
   initial begin
     int pos;
     int expected_blocks;
+    int burst_first;
     int n;
     llr_grp_t g;
     be_job_t job;
@@ -890,23 +1105,14 @@ module tb_rrec;
     $display("init done at cycle %0d", cycle);
     pos = 0;
     expected_blocks = 0;
+    burst_first = n_jobs;
     for (int j = 0; j < n_jobs; j++) begin
+      if (job_burst[j] != 0) begin
+        burst_first = j;
+        break;
+      end
       cur_job = j;
-      job = '0;
-      job.slot = SLOT_W'(job_slot[j]);
-      job.modulation = mod_e'((job_qm[j] - 2) / 2);
-      job.rv = 2'(job_rv[j]);
-      job.harq_proc = PROC_W'(j);
-      job.tb_size = TB_W'(j * 8);
-      job.seg.c = C_W'(job_c[j]);
-      job.seg.c_minus = C_W'(job_c_minus[j]);
-      job.seg.k_plus = K_W'(job_k_plus[j]);
-      job.seg.k_minus = K_W'(job_k_minus[j]);
-      job.seg.k_plus_idx = K_IDX_W'(job_kpi[j]);
-      job.seg.k_minus_idx = K_IDX_W'(job_kmi[j]);
-      job.seg.e_small = G_W'(job_e_small[j]);
-      job.seg.e_large = G_W'(job_e_large[j]);
-      job.seg.n_small = C_W'(job_n_small[j]);
+      job = make_job(j);
       killed_slot[job_slot[j]] = 1'b0;
       if (job_kill_at[j] == -1 && job_inject[j] == 0) expected_blocks += job_c[j];
       if (job_kill_at[j] == -2 || job_kill_at[j] == -4) killed_slot[job_slot[j]] = 1'b1;
@@ -1015,6 +1221,8 @@ module tb_rrec;
         kill_req <= 1'b0;
       end
     end
+    if (burst_first < n_jobs) burst_run(burst_first, pos, expected_blocks);
+    else error("no burst jobs in the vectors");
     while (n_blocks_seen < expected_blocks) @(posedge i_clk);
     repeat (100) @(posedge i_clk);
     while (busy != '0) @(posedge i_clk);
@@ -1022,7 +1230,8 @@ module tb_rrec;
     n = 0;
     for (int j = 0; j < n_jobs; j++) if (job_inject[j] != 0) n++;
     if (n_parity != n) error($sformatf("%0d parity errors reported, expected %0d", n_parity, n));
-    if (n_injected != n) error($sformatf("%0d injected writes reported, expected %0d", n_injected, n));
+    if (n_injected != n)
+      error($sformatf("%0d injected writes reported, expected %0d", n_injected, n));
     if (inject_pending) error("an arm is still pending at the end");
     sweep_coincidence();
     withdrawal_timing();
@@ -1054,6 +1263,14 @@ module tb_rrec;
   end
 
 `ifdef MH_TB_INTERNAL
+  // the burst must remove a killed job from the queue in the cycle in which the oldest one leaves
+  int n_pop_kills = 0;
+  always @(posedge i_clk) if (i_rst_n && u_dut.job_pop && |u_dut.queue_kill) n_pop_kills++;
+  final begin
+    $display("burst: %0d kills met a job leaving the queue", n_pop_kills);
+    if (n_pop_kills == 0) $display("TEST FAILED: no kill met a job leaving the queue");
+  end
+
   // concurrent forms of the drain order proof (rrec_order)
   a_order_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.order_count_r <= 2'd1);
