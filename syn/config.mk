@@ -75,8 +75,14 @@ export SYNTH_ARGS = -noabc
 
 # The unit test of mh_rrec reads the parity-error output of its drain, a net that flattening would
 # remove, so the drain keeps its own module in that unit's netlist.
-export SYNTH_KEEP_MODULES = $(MH_KEEP_MODULES_$(UNIT))
+export SYNTH_KEEP_MODULES = $(MH_KEEP_MODULES_$(UNIT)) $(if $(MH_PARTS),$(MH_PART_MODULES_$(UNIT)))
 MH_KEEP_MODULES_mh_rrec = mh_rrec_drain$$mh_rrec.u_drain
+# MH_PARTS=1 keeps the sub-modules that are laid out as designs of their own, so that their ports
+# can be timed in the linked design
+MH_PART_MODULES_mh_tdec = mh_tdec_input$$mh_tdec.u_input mh_tdec_setup$$mh_tdec.u_setup \
+  mh_tdec_seq$$mh_tdec.u_seq mh_tdec_core$$mh_tdec.u_core mh_tdec_hard$$mh_tdec.u_hard
+MH_PART_MODULES_mh_chest = mh_chest_store$$mh_chest.u_store mh_chest_est$$mh_chest.u_est \
+  mh_chest_stream$$mh_chest.u_stream
 
 # The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
 export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(MH_SYNTH_ARGS)

@@ -1,15 +1,17 @@
 # ASAP7 libraries count time in ps and capacitance in fF
 set clk_period 2504.0
-set input_max [expr {0.30 * $clk_period}]
-set output_max [expr {0.30 * $clk_period}]
 
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 
 # port budgets
-# A port is taken to meet a register of the neighbouring unit through at most 30% of the cycle
-# of logic on that side. The minimum delays of zero allow a port wired straight to a register.
+# Every part that is laid out on its own meets its neighbours at ports whose budgets add up to
+# the cycle: the output delay of the driving part and the input delay of the receiving part
+# split the cycle in the ratio of their logic on the worst path through that boundary in the
+# linked design (port_budgets.txt, written by make port-budgets). A port not listed there gets
+# half the cycle on each side. The minimum delays of zero allow a port wired straight to a
+# register.
 # The delays count from the clock at a flip-flop of this unit, which stands for the neighbouring
 # register on a clock tree balanced with this one. Counted from the clock port instead, every
 # input would have to be delayed by the whole tree latency to meet hold once the tree is built,
@@ -17,10 +19,51 @@ set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 # clock.
 set reference_register [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 0]
 set reference_pin [get_pins -of_objects $reference_register -filter "name == CLK"]
-set_input_delay -clock i_clk -reference_pin $reference_pin -max $input_max $data_inputs
+set half_cycle [expr {0.50 * $clk_period}]
+set_input_delay -clock i_clk -reference_pin $reference_pin -max $half_cycle $data_inputs
 set_input_delay -clock i_clk -reference_pin $reference_pin -min 0.0 $data_inputs
-set_output_delay -clock i_clk -reference_pin $reference_pin -max $output_max [all_outputs]
+set_output_delay -clock i_clk -reference_pin $reference_pin -max $half_cycle [all_outputs]
 set_output_delay -clock i_clk -reference_pin $reference_pin -min 0.0 [all_outputs]
+
+# The flow reads a copy of this file, so the table is found through the name of the original.
+# A port whose width differs from that of the linked design (a reduced build) takes the largest
+# delay of its bits on every bit.
+proc budget_delay {direction delay ports} {
+  global reference_pin
+  if {$direction eq "input"} {
+    set_input_delay -clock i_clk -reference_pin $reference_pin -max $delay $ports
+  } else {
+    set_output_delay -clock i_clk -reference_pin $reference_pin -max $delay $ports
+  }
+}
+set budget_sdc [expr {[info exists ::env(SDC_FILE)] ? $::env(SDC_FILE) : $::env(SDC)}]
+set budget_file [open [file join [file dirname $budget_sdc] port_budgets.txt]]
+set budget_design [current_design]
+foreach line [split [read $budget_file] "\n"] {
+  if {[string match "#*" $line] || [lindex $line 0] ne $budget_design} {
+    continue
+  }
+  set delays [lrange $line 4 end]
+  set ports [get_ports -quiet [lindex $line 1]]
+  if {[llength $ports] == 0} {
+    continue
+  }
+  set direction [lindex $line 2]
+  set known [lsearch -all -inline -not -exact $delays -]
+  if {[llength $known] == 0} {
+    continue
+  }
+  if {[lindex $line 3] == 0 || [llength $ports] != [lindex $line 3]} {
+    budget_delay $direction [tcl::mathfunc::max {*}$known] $ports
+    continue
+  }
+  for {set bit 0} {$bit < [llength $delays]} {incr bit} {
+    if {[lindex $delays $bit] ne "-"} {
+      budget_delay $direction [lindex $delays $bit] [get_ports "[lindex $line 1]\[$bit\]"]
+    }
+  }
+}
+close $budget_file
 
 # port loading
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

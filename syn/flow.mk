@@ -7,7 +7,7 @@ unit_netlist = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 GLUE_YOSYS := $(WHOLE)/glue/results/asap7/mh_bdm/base/1_2_yosys.v
 GLUE_NETLIST := $(WHOLE)/glue.v
 
-.PHONY: synth-whole synth-glue gls gls-reset gls-top gls-top-build gls-top-run
+.PHONY: synth-whole synth-glue port-budgets gls gls-reset gls-top gls-top-build gls-top-run
 
 # A unit netlist is made by the unit synthesis when it is missing. One synthesis runs at a time.
 define unit_netlist_rule
@@ -44,6 +44,29 @@ synth-whole: $(foreach unit,$(WHOLE_UNITS),$(call unit_netlist,$(unit)))
 	  || (tail -20 sta.log; exit 1)
 	cat $(WHOLE)/summary_whole.txt $(WHOLE)/time.txt > $(WHOLE)/summary.txt
 	@cat $(WHOLE)/summary.txt
+
+# Port budgets of the parts laid out on their own: the unit netlists linked under the glue, with
+# mh_tdec and mh_chest synthesized with their laid-out sub-modules kept (MH_PARTS=1), timed at
+# WC, and every boundary net split between its two sides (syn/port_budgets.tcl).
+MH_PARTS_UNITS := mh_tdec mh_chest
+parts_netlist = $(abspath $(BUILD))/syn/$(1)_parts/results/asap7/$(1)/base/1_2_yosys.v
+BUDGET_NETLISTS := $(foreach unit,$(MH_UNITS),$(if $(filter $(unit),$(MH_PARTS_UNITS)),\
+  $(call parts_netlist,$(unit)),$(call unit_netlist,$(unit))))
+
+define parts_netlist_rule
+$(call parts_netlist,$(1)):
+	$$(MAKE) -f syn/synth.mk UNIT=$(1) MH_PARTS=1 MH_SYNTH_TAG=_parts
+endef
+$(foreach unit,$(MH_PARTS_UNITS),$(eval $(call parts_netlist_rule,$(unit))))
+
+port-budgets: $(BUDGET_NETLISTS)
+	@if [ ! -f $(GLUE_NETLIST) ]; then $(MAKE) synth-glue; fi
+	$(MAKE) --no-print-directory -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue synth-libs > /dev/null
+	cd $(WHOLE) && LIBS_FILE=glue/wc_libs.txt SDC=$(CURDIR)/syn/constraints.sdc TOP=mh_bdm \
+	  NETLISTS="$(GLUE_NETLIST) $(BUDGET_NETLISTS)" BUDGETS=$(CURDIR)/syn/port_budgets.txt.new \
+	  sta -no_init -no_splash -exit $(CURDIR)/syn/port_budgets.tcl > budgets.log 2>&1 \
+	  || (tail -20 budgets.log; exit 1)
+	mv syn/port_budgets.txt.new syn/port_budgets.txt
 
 # Gate-level run of one unit: the unit test of dv/unit/$(T) on the synthesized netlist in
 # Verilator, from random state, then the reset of the netlist from X in Icarus.
