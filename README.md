@@ -92,7 +92,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make toff-sweep` | clean jobs of every M on four carriers at levels within 6 dB of nominal, `TIMING_OFFSET` against its definition, per M (`TOFF_SEED`, `TOFF_CASES`) | 21 minutes loaded | top-level simulator, Python |
 | `make synth UNIT=<module>` | unit synthesis and slow-corner timing (`MH_REDUCED=1` for the layout's reduction; `make -f syn/synth.mk synth-netlist`, `synth-libs` or `synth-timing` runs one step); flat `mh_bdm` without `UNIT`, which does not finish | 2 minutes (`mh_bus`) to 43 (`mh_idft`) | `FLOW_HOME` |
 | `make synth-whole` | the glue of `mh_bdm` (`synth-glue`) linked with the unit netlists and timed | 19 to 25 minutes, 4.7 GB in OpenSTA | `FLOW_HOME` |
-| `make port-budgets` | the per-bit port budgets of every laid-out part from the linked design (`syn/port_budgets.txt`), with mh_tdec and mh_chest synthesized with their sub-modules kept | 7 minutes and 5 GB in OpenSTA after the unit syntheses | `FLOW_HOME` |
+| `make port-budgets` | the per-bit port budgets of every laid-out part from the linked design (`syn/port_budgets.txt`), with mh_tdec and mh_chest synthesized with their sub-modules kept | 4 minutes and 4.5 GB in OpenSTA after the unit syntheses | `FLOW_HOME` |
 | `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | half an hour to 3.5 hours, up to 19 GB | `FLOW_HOME` |
 | `make -f syn/pnr.mk pnr-report` or `pnr-clean`, `make -f syn/synth.mk synth-clean` (with `UNIT=`) | the layout summary again, or removal of a work folder | not timed | `FLOW_HOME` |
 | `make gls UNIT=<module>` | the unit test on the netlist in Verilator, then `make gls-reset`, the reset check from unknown state in Icarus | build about 2 to 15 minutes, reset check 1 s to 5.4 minutes | `FLOW_HOME`, Icarus Verilog |
