@@ -363,7 +363,10 @@ with ``g(i) = f1 + f2 + 2*f2*i mod K``. Inside a window the reads run
 downwards, on ``pi(i - 1) = pi(i) - g(i - 1)`` and ``g(i - 1) = g(i) - 2*f2``,
 seeded at the top of each window by the ascending recursion running one window
 ahead. The seeds at ``i = jM`` need only few-bit products, and the setup of a
-block overlaps the previous block.
+block overlaps the previous block. Before the recursion, the setup reduces
+``f1`` and ``f2`` modulo K by restoring subtraction, one multiple ``K << s`` a
+cycle for s = 7 down to 0, so an entry raised by a multiple of K gives the same
+addresses.
 
 The input memory has two buffers, one loading from mh_harq at four steps per
 cycle while the other is decoded. Each buffer has one single-port memory per
@@ -425,7 +428,7 @@ sequencer and always run to completion, because the value the reader waits
 for comes from them. A half-iteration costs ``M + W`` read cycles plus these
 stalls, which hide most of the window latency. At K = 6,144 a block of six
 iterations takes 5,703 cycles back to back with the project's QPP table and
-5,577 to 5,643 with five other legal tables (``make unit T=tdec``), against
+5,577 to 5,643 with six other legal tables (``make unit T=tdec``), against
 6,134 for 400 Mb/s.
 
 Sequencer and datapath
@@ -643,10 +646,11 @@ two bit banks. A QPP permutation of an even K has an odd ``f1`` and an even
 ``f2``, so ``pi(i)`` has the parity of ``i`` and the two interleaved reads of a
 cycle never meet in one bank. Each of the two lanes advances its address by
 ``pi(i+2) = pi(i) + g(i)`` and ``g(i+2) = g(i) + 8*f2 mod K`` with modular adds,
-seeded by modular doublings of ``f1`` and ``f2``. The QPP entry is read two
+seeded by modular doublings of ``f1`` and ``f2`` after both are reduced modulo
+K in eight cycles, one restoring subtraction of ``K << s`` a cycle. The QPP entry is read two
 cycles after its index is set, so the table port may be combinational or have
 one register stage. The termination steps and their arrangement over the three
-streams follow the encoder trellis, and a block costs ``K/2 + 13`` cycles.
+streams follow the encoder trellis, and a block costs ``K/2 + 21`` cycles.
 
 The three streams are written into the interleaver matrix row by row, with
 ``d2`` stored one position earlier so that the three bits of one matrix
@@ -737,6 +741,15 @@ holds work of the killed job, and can read that state in place of a mark on
 its queued work. mh_crc reads it for the write bursts it has issued and
 withholds the result of a killed slot when the last write response returns.
 
+mh_ctl also gives every unit the admission event (``o_admit_valid``,
+``o_admit_slot``), registered, in the cycle after a job is admitted into a
+slot. A unit that keeps state per slot clears it at this event or at the job's
+own intake, because every job that holds a slot passes admission while an
+encode job takes its slot without a process acquire. mh_harq clears the kill,
+fetch error, write-back error and combined flags of the slot there. mh_rrec
+clears its kill mark of a slot when it takes the job, before any soft value of
+the job can arrive.
+
 An output write error of a decode job is the one kill that mh_crc starts
 itself. At the first error response of a live job, mh_crc marks the slot and
 raises a kill request to mh_ctl in the next cycle. From the response on, it
@@ -824,7 +837,7 @@ Budgets
    * - HARQ read capacity
      - 256 beats in flight, over 2 beats/cycle at 120 cycles of latency
    * - encoder period, back-to-back K = 6,144 blocks
-     - 3,085 cycles per block, with 10,800 and with 28,800 selected bits per block (``make unit T=enc``)
+     - 3,093 cycles per block, with 10,800 and with 28,800 selected bits per block (``make unit T=enc``)
    * - kill to completion
      - at most 4,000 cycles
 

@@ -29,6 +29,8 @@ The rows come from these reviews:
   delay line by a reviewer outside its design.
 * C31: the ``PARITY_INJECT`` withdrawal driven from the unit tests of
   mh_rrec and mh_tdec, timed against each memory's injected store.
+* C32 to C35: a review of the RTL and the sign-off constraints against the
+  assertions, the interface specification and the budgets.
 
 .. list-table::
    :header-rows: 1
@@ -330,3 +332,23 @@ The rows come from these reviews:
      - minor
      - The take of ``mh_tdec_core`` applies an arm of its own cycle to the word it takes, as a memory that stores in that cycle would, and clears the held injection, while a withdrawal alone in the take cycle still leaves the word clean.
      - ``make unit T=tdec`` and ``T=tdec4``, blocks 99 to 104 (withdrawal two and one cycles before the injected extrinsic store, in its cycle and one after it, re-arm one cycle before it and in its cycle), and the same timings for the decoder input memory; ``make unit T=rrec`` for the staging memory; ``make unit T=regs``
+   * - C32
+     - A decode job of process 33 (QPSK, M = 6, TB 800) completes OK in slot 0, its RV 2 retransmission completes OK with RETX in slot 0, and then an encode job (QPSK, M = 4, TB 400) is admitted into slot 0. ``mh_harq`` cleared the kill, fetch error, write-back error and combined flags of a slot only on a granted process acquire, which an encode job never makes, so the encode job inherited the combined flag and ``a_combined_retx`` of ``mh_ctl_finish`` stopped the simulation when it completed. With assertions off its completion was right only because the builder forces the flags of an encode job to 0.
+     - serious
+     - ``mh_ctl`` gives the units its admission event and slot (``o_admit_valid``, ``o_admit_slot``), registered, for every job that takes a slot, and ``mh_harq`` clears the slot's flags on it (``a_admit_clean``). The other units that keep state per job slot were checked and clear it at admission or at the job's own intake.
+     - ``make unit T=harq`` (flagged slots taken without an acquire must read clean); ``make unit T=ctl`` (one admission event per admitted job, an encode job in the slot of a combined retransmission); ``make top T=encode_after_retx`` and ``T=encode_after_errors`` (an encode job after a combined retransmission and after each other ending of a decode job in its slot)
+   * - C33
+     - ``QPP[138]`` (K = 3,008) written with its f1 and f2 + 3,008, which gives the same permutation. The encoder's interleaver recursion and the decoder's g(0) and step subtracted K at most once, so ``a_qpp_range`` of ``mh_enc_turbo`` and ``a_quotient_fits`` of ``mh_tdec_setup`` fired; with assertions off 721 of 1,152 encoded bytes were wrong and the decoder addressed words outside the block.
+     - serious
+     - Both setups reduce f1 and f2 modulo K over their whole 13-bit range before the recursions and the lane seeds, by restoring subtraction of ``K << s`` for s = 7 down to 0, one step a cycle (``qpp_reduce_step`` of ``mh_pkg``). The decoder setup still overlaps the previous block. An encoder block takes eight cycles more.
+     - ``make unit T=tdec``, ``T=tdec4`` and ``T=enc`` (entries raised by one or more multiples of K up to the 13-bit field, K = 40 to 6,144, against the reference model); ``make top T=qpp_unreduced_enc``, ``T=qpp_unreduced_dec`` and ``T=qpp_unreduced_reduced``
+   * - C34
+     - 24 decode jobs of one resource block (QPSK, TB 40, RB 0 to 23, one process each) posted before their subframe. ``mh_rrec`` held one current and one pending job and took the next only when the current job's last code block was accumulated, while every symbol spends about 8,400 cycles in ``mh_idft``, so at most three jobs were between dispatch and ``mh_rrec`` and the jobs left the front end three at a time, 61,548 cycles from the first job's first output write to the last job's, against 23 x 468 = 10,764 by the front-end budget (architecture, Budgets). 34 small jobs on one subframe then ended LATE.
+     - serious
+     - ``mh_rrec`` keeps a job queue of one entry per job slot, so it takes every offered job at once. A kill removes its job wherever it stands, and the slots of queued jobs count as busy.
+     - ``make unit T=rrec`` (61 small jobs offered while the first one's soft values are held for 8,400 cycles, each taken within 4 cycles, kills at the head, in the middle, at the tail, of the current job and at a pop, and a slot re-admitted after its kill); ``make top T=small_jobs_rate`` (each job's first output write within the budget of the jobs before it) and ``T=small_jobs_late``; ``make -C dv/formal rrec_order`` (queue task at four slots)
+   * - C35
+     - ``constraints.sdc`` gave every input and output 30% of the cycle, so the driving side of a boundary was allowed 70% before its output and the receiving side 70% after its input, and a register-to-register path across two parts laid out separately (the sub-modules of mh_tdec and mh_chest, the stages of mh_idft, and every pair of units) could take 140% of the cycle and pass both layouts, for example ``o_rd`` of ``mh_tdec_seq`` into the extrinsic read enable of ``mh_tdec_core``.
+     - serious
+     - Per-bit port budgets from the linked design (``make port-budgets``), which add up to the cycle at every boundary (synthesis notes, Constraints). A bit that no timed path crosses gets half the cycle on each side.
+     - ``make synth UNIT=<part>`` and ``make pnr UNIT=<part>`` with the new budgets (synthesis notes, Layout, which lists the parts laid out with them)

@@ -111,11 +111,11 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Inverse DFT input hold, arrival count full after 120 symbols cut short by kills | at most 1,200 cycles (the architecture's arrival wait) | 961 cycles | `make unit T=idft` |
 | CRC polynomial or start value in use after its last register write | at most 32 cycles | 18, over 53 write bursts with gaps of 1 to 24 cycles | `make unit T=crc_engine` |
 | Killed slot free in mh_crc after its kill, last beat and last response, ten orders | at most 200 cycles | at most 3, at most 1,141 from the kill | `make unit T=crc` |
-| Decoder throughput, 16 engines, six iterations, no early stop, back to back | at most 6,134 cycles a block at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (five other legal tables) | `make unit T=tdec` |
+| Decoder throughput, 16 engines, six iterations, no early stop, back to back | at most 6,134 cycles a block at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (six other legal tables) | `make unit T=tdec` |
 | Decoder at 4 engines, K = 6,144, same conditions | none (the rating is for 16 engines) | 19,431, equal to the fixed-point model in all 50 compared blocks | `make unit T=tdec4` |
 | RTL BLER at 0.43 dB, 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37), equal to the fixed-point model in every block; float model 9.7 % (29) | `make bler-rtl` |
 | Float model, K = 6,144, rate 1/3, QPSK, eight iterations | | 14.0, 8.7 and 7.1 % at 0.40, 0.42 and 0.44 dB (1,000 blocks a point, seed 1), so 10 % at about 0.42 dB; the 0.43 dB of `make bler-rtl` comes from the fit (seeds 201 to 203) in the decoder performance notes, Operating point | `make bler-model` |
-| Encoder, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 cycles a block | 3,085 | `make unit T=enc` |
+| Encoder, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 cycles a block | 3,093 | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst 193,273 cycles (0.484 ms) with early stop, 332,787 (0.833 ms) without; 12 job slots at every loaded boundary, other queues 0 | `make fullload` |
 | Recovery after an event that ends a job, from the event (parity, watchdog and cap from the unit's own flag) | at most 4,000 cycles | worst 933 (in-flight aborts of `random_14`); 923 for an abort during the output write; parity 199, 73 and 12 (staging, decoder input, extrinsic); watchdog 39; output write error 16, and 16 to 792 with two or three code blocks; cap at most 162; late 12 to 701; RETX aborted after its first combined block 698 | `make top T=<case>` |
 | Output write error on the first of three bursts, K = 6,144, two code blocks | completion within 4,000 cycles | kill request 1 cycle after the error response, no burst issued from that cycle, slot free 40 cycles after the error (kill 37 cycles after the request) | `make unit T=crc` |
