@@ -19,10 +19,12 @@ set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 # clock.
 set reference_register [lindex [get_cells -hierarchical -filter "ref_name =~ DFF*"] 0]
 set reference_pin [get_pins -of_objects $reference_register -filter "name == CLK"]
-set half_cycle [expr {0.50 * $clk_period}]
-set_input_delay -clock i_clk -reference_pin $reference_pin -max $half_cycle $data_inputs
+# The ports of mh_bdm itself keep 30% of the cycle each, the budget of the block in the chip.
+set budget_design [current_design]
+set default_budget [expr {($budget_design eq "mh_bdm" ? 0.30 : 0.50) * $clk_period}]
+set_input_delay -clock i_clk -reference_pin $reference_pin -max $default_budget $data_inputs
 set_input_delay -clock i_clk -reference_pin $reference_pin -min 0.0 $data_inputs
-set_output_delay -clock i_clk -reference_pin $reference_pin -max $half_cycle [all_outputs]
+set_output_delay -clock i_clk -reference_pin $reference_pin -max $default_budget [all_outputs]
 set_output_delay -clock i_clk -reference_pin $reference_pin -min 0.0 [all_outputs]
 
 # The flow reads a copy of this file, so the table is found through the name of the original.
@@ -38,7 +40,6 @@ proc budget_delay {direction delay ports} {
 }
 set budget_sdc [expr {[info exists ::env(SDC_FILE)] ? $::env(SDC_FILE) : $::env(SDC)}]
 set budget_file [open [file join [file dirname $budget_sdc] port_budgets.txt]]
-set budget_design [current_design]
 foreach line [split [read $budget_file] "\n"] {
   if {[string match "#*" $line] || [lindex $line 0] ne $budget_design} {
     continue

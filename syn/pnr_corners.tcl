@@ -1,5 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+# The port budgets are applied again from the committed constraints, so the sign-off holds the
+# layout to the current port_budgets.txt also when the table was written after the floorplan.
+source $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 
 # The flow reports the worst of both corners, so setup and hold are timed here per corner with the

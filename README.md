@@ -52,7 +52,7 @@ reference model and decoder performance notes in `dv/`. Software uses `sw/mh_bdm
   payload and internal valid/ready handshake is held until ready or the job's kill, with an
   assertion on each handshake in `mh_bdm`. Arrays above 4,096 bits sit behind RAM wrappers whose
   models behave like their macros.
-- **Verification.** 21 unit tests and 66 top-level cases, the latter written by the reference model
+- **Verification.** 21 unit tests and 73 top-level cases, the latter written by the reference model
   (`dv/model/mkcase.py`) and run against a memory with 120 cycles of latency, random traffic on fixed
   seeds among them, with proofs, protocol models, 159 mutants and gate-level runs on 14 netlists.
 
@@ -111,6 +111,8 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Inverse DFT input hold, arrival count full after 120 symbols cut short by kills | at most 1,200 cycles (the architecture's arrival wait) | 961 cycles | `make unit T=idft` |
 | CRC polynomial or start value in use after its last register write | at most 32 cycles | 18, over 53 write bursts with gaps of 1 to 24 cycles | `make unit T=crc_engine` |
 | Killed slot free in mh_crc after its kill, last beat and last response, ten orders | at most 200 cycles | at most 3, at most 1,141 from the kill | `make unit T=crc` |
+| Front-end pace, 24 QPSK jobs of one resource block on one subframe, one sample every two cycles | last job's first output write within 23 x 468 = 10,764 cycles of the first job's (architecture, Budgets) | 3,611 | `make top T=small_jobs_rate` |
+| `TIMING_OFFSET` against its definition, clean jobs at levels within 6 dB of nominal | 2 steps for M of 6 and more, 6 steps below (interface specification, Completion) | largest 1.91 steps from M = 6 up, 5.12 at M = 1, over 2,848 jobs | `make toff-sweep` (seeds 1 and 2) |
 | Decoder throughput, 16 engines, six iterations, no early stop, back to back | at most 6,134 cycles a block at K = 6,144 (400 Mb/s) | 1,335 (K = 40), 1,626 (K = 528), 5,703 (K = 6,144, project table), 5,577 to 5,643 (six other legal tables) | `make unit T=tdec` |
 | Decoder at 4 engines, K = 6,144, same conditions | none (the rating is for 16 engines) | 19,431, equal to the fixed-point model in all 50 compared blocks | `make unit T=tdec4` |
 | RTL BLER at 0.43 dB, 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37), equal to the fixed-point model in every block; float model 9.7 % (29) | `make bler-rtl` |
@@ -169,7 +171,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
   testbench draws backpressure from the shared generator in several processes. The `gls-top` runs of
   mh_harq (before the held read request, one flip-flop and one OR term on `o_ar_valid`) and mh_crc
-  (before C27) and the netlist runs of mh_tdec (before C31) are on RTL since changed.
+  (before C27) and the netlist runs of mh_tdec (before C31) are on RTL since changed, and so are
+  every netlist run of mh_harq, mh_ctl, mh_rrec, mh_enc and mh_tdec, which came before the
+  admission event, the QPP reduction and the job queue of mh_rrec (design review C32 to C34).
 - Netlist runs leave out the checks of internal signals (`MH_TB_INTERNAL`), among them the fetch
   checks of mh_harq, the drain order of mh_rrec, the throughput count and five kill points of
   mh_enc, the write queue check of mh_idft and the systematic-copy fault of mh_tdec. They run in
@@ -221,6 +225,17 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   mh_regs, mh_rrec and mh_tdec, which find the store cycle from the memory's own report of the
   store, and a drain parity error meeting
   another job's accumulator error only in an assertion. Only the decoder test uses `+ram_check_init`.
+- The job queue of mh_rrec is proved at four job slots only (`make -C dv/formal rrec_order`, task
+  `queue`), because the 64-slot proof made no progress in 30 minutes. At 64 slots it rests on its
+  assertions and `make unit T=rrec`, where a kill meets a pop once.
+- The `TIMING_OFFSET` bound of the interface specification (Completion) rests on `make toff-sweep`:
+  2,848 clean QPSK jobs at levels within 6 dB of nominal, a single-tap channel without frequency
+  offset and delays of 0 to 8 samples, with only 14 to 16 jobs of each M from 9 up. The margin at
+  M = 8 is thin (1.91 of 2 steps). Multipath, frequency offset, fractional or negative delays and
+  levels further from nominal were not measured.
+- `small_jobs_rate` and `small_jobs_late` deliver the carrier at one sample every two cycles, as
+  the other top-level cases do. One sample per cycle runs since the carrier driver keeps valid high
+  between samples (`qpsk_small` at `+sample_period=1`), but no case in `make test` uses it.
 - The inverse DFT holds every symbol about 8,400 cycles, adding about 8,000 to a small-M job,
   because a shorter delay would idle the output at a step to a larger M (architecture, Front end).
   Symbols cut short by kills can hold its input (961 cycles), which the specification does not bound.
