@@ -54,7 +54,7 @@ reference model and decoder performance notes in `dv/`. Software uses `sw/mh_bdm
   models behave like their macros.
 - **Verification.** 21 unit tests and 73 top-level cases, the latter written by the reference model
   (`dv/model/mkcase.py`) and run against a memory with 120 cycles of latency, random traffic on fixed
-  seeds among them, with proofs, protocol models, 159 mutants and gate-level runs on 14 netlists.
+  seeds among them, with proofs, protocol models, 158 mutants and gate-level runs on 14 netlists.
 
 ## Running
 
@@ -126,9 +126,9 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Master port, longest wait under saturation, random backpressure and a reset | | 3 grants | `make unit T=bus` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
-| Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (127 drawn, 22 chosen, 10 restored): 139 caught, 20 proved equivalent (5 eqy, 8 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
+| Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 158 rows (126 drawn, 22 chosen, 10 restored): 139 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 88 tests passed, `idft_empty` failed as listed | `make coverage` |
-| Unit timing, ASAP7 slow corner, before placement | 2.504 ns | all met; mh_enc +255 ps (104,233 cells), mh_ingress +368, mh_ctl +378 (108,389 cells), mh_tdec +387 (285,380 cells, 26,943 flip-flops, 277 macros), mh_rrec +452, mh_regs +461, mh_idft +521 (338,065 cells, 40,501 flip-flops, 40 macros), mh_crc +607 (20,227 cells) | `make synth UNIT=<module>` |
+| Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | missed in mh_bus (-115 ps, the arbiter's ready from the requesters' valid) and mh_ctl (-47 ps, 5 endpoints, the HARQ stride into the admission window check); met elsewhere: mh_harq +57, mh_enc +168 (104,908 cells), mh_rrec +182, mh_tdec with its sub-modules kept +196 (279,975 cells, 277 macros, RTL before C33), mh_demap +200, mh_regs +193, mh_chest with its sub-modules kept +235, mh_idft +268 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>` |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +483 ps (in mh_rrec), into mh_ctl +569, into mh_idft +1,249, no failing endpoint; 1,336,268 cells, 154,245 flip-flops, 479 macros, 623,579 µm²; unbuffered reset +219 ps | `make synth-whole` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 3 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
@@ -196,7 +196,7 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   in `mh_ctl`, which `make unit T=ctl` and `make top T=lost_marker` reach.
 - Two coverage exclusions rest on formal proofs (`tdec_input`, `rrec_order`), and the killed-slot case
   of `mh_harq_comb` is driven only by its testbench (coverage notes, Exclusions).
-- 8 mutant equivalences rest on Yosys `equiv_induct` and 7 on SymbiYosys miters, because eqy frees
+- 7 mutant equivalences rest on Yosys `equiv_induct` and 7 on SymbiYosys miters, because eqy frees
   every matched register and misses differences through reset or invalid data. Rows 96 (at most 100
   resource blocks) and 155 hold from the first reset. Row 147 assumes the seeded-window rule and row
   17 what the kill rule (architecture, Control) needs of mh_crc, both asserted in simulation only.
@@ -204,9 +204,10 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   except in the first cycle of a reset during a block (architecture, Sequencer and datapath). Row
   171 is proved only with memories as flip-flops, because its fault renames the registers merged
   into a read port, and eqy stops on an unrelated match (`push_entry`).
-- Mutant rows 2, 10, 13 to 15, 28, 43, 119, 127, 131, 146, 149 and 151 are unused. Row 43 (the
-  power-of-two check of `mh_bus_arb` inverted) stops every copy at elaboration, and the lines of the
-  others were rewritten, so their faults sit on the new lines in rows 159, 161 and 163 to 172.
+- Mutant rows 2, 10, 13 to 15, 28, 43, 98, 119, 127, 131, 146, 149 and 151 are unused. Row 43 (the
+  power-of-two check of `mh_bus_arb` inverted) stops every copy at elaboration, row 98 left with the
+  acquire-done output of `mh_harq_table`, which no longer exists, and the lines of the others were
+  rewritten, so their faults sit on the new lines in rows 159, 161 and 163 to 172.
   `scripts/mutants.py` has 1,660 lines and its own expression parser, so it is no short script.
 - The seeds of `make seeds`, `random_13` to `_16` and `random_enc_5` to `_9` each passed once, on RTL
   since changed. The coverage data of `random_1` to `_5`, `_48`, `_50`, `random_enc_2` and
