@@ -135,22 +135,16 @@ Each target is the requirement's figure, and each value was measured by the targ
 | `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 61 minutes (3,642 s, 140 processor minutes) without `random_full_12`, `idft_empty` and the unit and proof cases of design review C30 and C31 and of the overwritten-subframe bound; with them, 94 minutes (5,657 s, 160 processor minutes) on two to three cores shared with two layouts and netlist runs, not a clean figure | `.ci/run` |
 | `.ci/run`, eight cores (`JOBS=8`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 42 minutes (2,500 s, 155 processor minutes) beside gate-level builds, without the cases named in the row above | `.ci/run` |
 
-Every layout was made by `make pnr` with the stock flow. "Met" means every net routed, no DRC
-violation and no negative slack at either corner (synthesis notes, Layout).
+Every layout was made by `make pnr` with the stock flow and the port budgets of
+`syn/port_budgets.txt`. "Met" means every net routed, no DRC violation and no negative slack at
+either corner (synthesis notes, Layout).
 
 | unit | laid out as | result (setup at WC, hold at BC) |
 |---|---|---|
-| mh_bus, mh_eq | whole | met: +718.5 and +7.9 ps, 7,526 cells; +629.5 and +1.6 ps, 43,636 cells |
-| mh_harq | whole | met, +309.5 and +9.8 ps, 42,872 cells, 13 macros, on RTL before the held read request |
-| mh_crc | whole | met, +151.2 and +17.7 ps, 23,818 cells, 7 macros |
-| mh_ingress, mh_rrec | whole | not finished |
-| mh_regs | reduced, 129 of 188 QPP entries, 4 of 16 seeds, one table lookup of two | not finished |
-| mh_fft | reduced, two of five stage pairs | met, +360.8 and +16.0 ps, 33,552 cells, 17 macros |
-| mh_idft | reduced, no transform stage; the six stages one by one | reduced met, +194.7 and +9.9 ps, 41,752 cells, 16 macros, 19.0 GB; stages not finished |
-| mh_demap | reduced, two of eight LLR lanes | met, +436.1 and +27.2 ps, 33,592 cells |
-| mh_ctl, mh_enc | reduced: 16 of 64 job slots, 16-word turbo buffers | not finished |
-| mh_chest | three parts one by one | mh_chest_stream met, +653.5 and +22.2 ps, 17,383 cells; mh_chest_est and mh_chest_store not finished |
-| mh_tdec | five sub-modules one by one, memories of the 16-engine build | all met: mh_tdec_input +227.1 and +19.0 ps, 5,843 cells, 12 macros; mh_tdec_setup +1,002.9 and +12.7 ps, 3,561 cells; mh_tdec_seq (four lanes) +363.7 and +12.1 ps, 26,676 cells; mh_tdec_hard (one lane) +448.9 and +27.9 ps, 22,682 cells; mh_tdec_core (two lanes) +174.9 and +25.3 ps, 48,691 cells, 15 macros, on RTL before design review C23 and C31 |
+| mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +284.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +105.8 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes) not finished; mh_tdec_hard (one lane) not finished; mh_tdec_core not laid out |
+| mh_chest | three parts one by one | mh_chest_stream not finished; mh_chest_est and mh_chest_store not laid out |
+| mh_bus, mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec | whole | not laid out |
+| mh_regs, mh_fft, mh_idft (and its six stages), mh_demap, mh_ctl, mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
 
 ## Known issues
 
@@ -159,13 +153,20 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
-- Layout is unfinished (table above): mh_ingress, mh_rrec, the reduced mh_regs, mh_ctl and mh_enc,
-  mh_chest_est, mh_chest_store and the six mh_idft stages have no finished layout, and mh_harq and
-  mh_tdec_core are laid out on older RTL. Detailed routing takes half an hour to 3.5 hours for
-  5,000 to 45,000 cells here, with memory in proportion to the die area (19 GB for the 57,000 µm²
-  core of the reduced mh_idft), so at most two routes run side by side, and a route beside other
-  large jobs can be ended by the out-of-memory killer (mh_crc and mh_demap were, and were continued
-  from their global routing).
+- Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` only the
+  mh_tdec sub-modules setup, input, seq and hard and mh_chest_stream have been laid out. Every other
+  unit, reduced build and sub-module (mh_bus, mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec, the
+  reduced mh_regs, mh_fft, mh_idft, mh_demap, mh_ctl and mh_enc, the six mh_idft stages,
+  mh_tdec_core, mh_chest_est and mh_chest_store) has no layout with these budgets. Detailed routing
+  takes half an hour to 3.5 hours for 5,000 to 45,000 cells here, with memory in proportion to the
+  die area (19 GB for the 57,000 µm² core of the reduced mh_idft), so a few routes run side by side.
+- The port budgets miss 2.504 ns before placement in two units: mh_bus (-115 ps, the AXI arbiter's
+  ready from the requesters' valid) and mh_ctl (-47 ps, the HARQ stride into the admission window
+  check, 26 cells). The budget of each bit is set by the worst path through its net, so a path
+  through a part between two nets whose worst paths run elsewhere, or a second branch of a net,
+  can get less than its own share (synthesis notes, Synthesis). The sub-modules of mh_idft are
+  linked flat, so the ports of its stages get half the cycle on each side, and the logic of a unit
+  between its laid-out sub-modules and the glue of mh_bdm are timed before placement only.
 - No top-level test runs on the whole netlist, because its 1.2 million cells would need about 23 GB
   in Verilator. The unit-test cases added with design review C30 and C31 have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
