@@ -31,14 +31,17 @@ synth-glue:
 WHOLE_UNITS ?= $(MH_UNITS)
 WHOLE_BLACKBOXES := $(filter-out $(WHOLE_UNITS),$(MH_UNITS))
 
-# unit netlists linked under the glue of mh_bdm and timed at the slow corner
-synth-whole: $(foreach unit,$(WHOLE_UNITS),$(call unit_netlist,$(unit)))
+# unit netlists linked under the glue of mh_bdm and timed at the slow corner; MH_PARTS=1 links the
+# netlists of make port-budgets instead
+WHOLE_NETLISTS = $(if $(MH_PARTS),$(BUDGET_NETLISTS),$(foreach unit,$(WHOLE_UNITS),$(call unit_netlist,$(unit))))
+
+synth-whole: $(WHOLE_NETLISTS)
 	@if [ ! -f $(GLUE_NETLIST) ]; then $(MAKE) synth-glue; fi
 	$(MAKE) --no-print-directory -f syn/synth.mk UNIT=mh_bdm WORK=$(WHOLE)/glue synth-libs > /dev/null
 	rm -f $(WHOLE)/summary.txt
 	cd $(WHOLE) && LIBS_FILE=glue/wc_libs.txt SDC=$(CURDIR)/syn/constraints.sdc \
-	  NETLISTS="$(GLUE_NETLIST) $(foreach unit,$(WHOLE_UNITS),$(call unit_netlist,$(unit)))" \
-	  BLACKBOXES="$(WHOLE_BLACKBOXES)" \
+	  NETLISTS="$(GLUE_NETLIST) $(WHOLE_NETLISTS)" \
+	  BLACKBOXES="$(if $(MH_PARTS),,$(WHOLE_BLACKBOXES))" \
 	  /usr/bin/time -f "sta_seconds %e\nsta_peak_kb %M" -o time.txt \
 	  sta -no_init -no_splash -exit $(CURDIR)/syn/sta_whole.tcl > sta.log 2>&1 \
 	  || (tail -20 sta.log; exit 1)
