@@ -141,8 +141,8 @@ either corner (synthesis notes, Layout).
 
 | unit | laid out as | result (setup at WC, hold at BC) |
 |---|---|---|
-| mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +284.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +105.8 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes) not finished; mh_tdec_hard (one lane) not finished; mh_tdec_core not laid out |
-| mh_chest | three parts one by one | mh_chest_stream not finished; mh_chest_est and mh_chest_store not laid out |
+| mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +284.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +105.8 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes) and mh_tdec_hard (one lane) routing, no result yet; mh_tdec_core not laid out |
+| mh_chest | three parts one by one | mh_chest_stream met, +22.5 and +20.4 ps, 17,371 cells; mh_chest_est and mh_chest_store not laid out |
 | mh_bus, mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec | whole | not laid out |
 | mh_regs, mh_fft, mh_idft (and its six stages), mh_demap, mh_ctl, mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
 
@@ -153,9 +153,10 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
-- Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` only the
-  mh_tdec sub-modules setup, input, seq and hard and mh_chest_stream have been laid out. Every other
-  unit, reduced build and sub-module (mh_bus, mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec, the
+- Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` only
+  mh_tdec_setup, mh_tdec_input and mh_chest_stream have a finished layout, all met, mh_chest_stream
+  by +22.5 ps at WC. mh_tdec_seq and mh_tdec_hard had not left detailed routing. Every other unit,
+  reduced build and sub-module (mh_bus, mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec, the
   reduced mh_regs, mh_fft, mh_idft, mh_demap, mh_ctl and mh_enc, the six mh_idft stages,
   mh_tdec_core, mh_chest_est and mh_chest_store) has no layout with these budgets. Detailed routing
   takes half an hour to 3.5 hours for 5,000 to 45,000 cells here, with memory in proportion to the
