@@ -28,14 +28,22 @@ set_output_delay -clock i_clk -reference_pin $reference_pin -max $default_budget
 set_output_delay -clock i_clk -reference_pin $reference_pin -min 0.0 [all_outputs]
 
 # The flow reads a copy of this file, so the table is found through the name of the original.
-# A port whose width differs from that of the linked design (a reduced build) takes the largest
-# delay of its bits on every bit.
+# A bit written - carries no timed path in the linked design (it is a constant, drives nothing or
+# carries only the reset), so no path through it is timed. A port whose width differs from that
+# of the linked design (a reduced build) takes the largest delay of its bits on every bit.
 proc budget_delay {direction delay ports} {
   global reference_pin
   if {$direction eq "input"} {
     set_input_delay -clock i_clk -reference_pin $reference_pin -max $delay $ports
   } else {
     set_output_delay -clock i_clk -reference_pin $reference_pin -max $delay $ports
+  }
+}
+proc budget_no_path {direction ports} {
+  if {$direction eq "input"} {
+    set_false_path -from $ports
+  } else {
+    set_false_path -to $ports
   }
 }
 set budget_sdc [expr {[info exists ::env(SDC_FILE)] ? $::env(SDC_FILE) : $::env(SDC)}]
@@ -50,17 +58,26 @@ foreach line [split [read $budget_file] "\n"] {
     continue
   }
   set direction [lindex $line 2]
-  set known [lsearch -all -inline -not -exact $delays -]
-  if {[llength $known] == 0} {
+  set width [lindex $line 3]
+  if {$width == 0 && [llength $ports] == 1} {
+    set bits [list $ports]
+  } elseif {$width > 0 && [llength $ports] == $width} {
+    set bits {}
+    for {set bit 0} {$bit < $width} {incr bit} {
+      lappend bits [get_ports "[lindex $line 1]\[$bit\]"]
+    }
+  } else {
+    set known [lsearch -all -inline -not -exact $delays -]
+    if {[llength $known] > 0} {
+      budget_delay $direction [tcl::mathfunc::max {*}$known] $ports
+    }
     continue
   }
-  if {[lindex $line 3] == 0 || [llength $ports] != [lindex $line 3]} {
-    budget_delay $direction [tcl::mathfunc::max {*}$known] $ports
-    continue
-  }
-  for {set bit 0} {$bit < [llength $delays]} {incr bit} {
-    if {[lindex $delays $bit] ne "-"} {
-      budget_delay $direction [lindex $delays $bit] [get_ports "[lindex $line 1]\[$bit\]"]
+  foreach port $bits delay $delays {
+    if {$delay eq "-"} {
+      budget_no_path $direction $port
+    } else {
+      budget_delay $direction $delay $port
     }
   }
 }

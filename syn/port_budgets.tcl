@@ -82,12 +82,12 @@ foreach part $parts {
     regexp {^(.*)\[([0-9]+)\]$} $name -> name bit
     set port $name
     set kind [expr {[get_property $pin direction] eq "input" ? "input" : "output"}]
+    if {$port in {i_clk i_rst_n}} {
+      continue
+    }
     set port_key [list $module $port $kind]
     if {![dict exists $widths $port_key] || $bit + 1 > [dict get $widths $port_key]} {
       dict set widths $port_key [expr {$bit + 1}]
-    }
-    if {$port in {i_clk i_rst_n}} {
-      continue
     }
     set net [get_nets -quiet -of_objects $pin]
     if {$net eq "" || $net eq "NULL"} {
@@ -113,18 +113,19 @@ foreach part $parts {
 }
 
 # one line a port: its width (0 for a single bit) and the delay of each bit, - where no timed
-# path crosses the bit
+# path crosses the bit (a constant, a net that drives nothing, or one that carries only the reset)
 set out [open $::env(BUDGETS) w]
 puts $out "# written by make port-budgets (syn/port_budgets.tcl) from the linked netlists of $::env(TOP)"
 puts $out "# module port direction width delay_ps of bit 0, 1, ..."
 foreach port_key [lsort [dict keys $widths]] {
   set width [dict get $widths $port_key]
-  if {$width == 0 && ![dict exists $budgets [concat $port_key -1]]} {
-    continue
-  }
   set line "$port_key $width"
   if {$width == 0} {
-    append line [format " %.0f" [dict get $budgets [concat $port_key -1]]]
+    if {[dict exists $budgets [concat $port_key -1]]} {
+      append line [format " %.0f" [dict get $budgets [concat $port_key -1]]]
+    } else {
+      append line " -"
+    }
   } else {
     for {set bit 0} {$bit < $width} {incr bit} {
       set key [concat $port_key $bit]

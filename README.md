@@ -128,7 +128,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 158 rows (126 drawn, 22 chosen, 10 restored): 139 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
-| Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | missed in mh_bus (-115 ps, the arbiter's ready from the requesters' valid) and mh_ctl (-47 ps, 5 endpoints, the HARQ stride into the admission window check); met elsewhere: mh_harq +57, mh_enc +168 (104,908 cells), mh_rrec +182, mh_tdec with its sub-modules kept +196 (279,975 cells, 277 macros, RTL before C33), mh_demap +200, mh_regs +193, mh_chest with its sub-modules kept +235, mh_idft +268 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>` |
+| Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +168 (104,908 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +268 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>` |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +495 ps (in mh_idft), into mh_ctl +705, into mh_rrec +848, no failing endpoint; 1,335,293 cells, 154,743 flip-flops, 483 macros, 624,168 µm²; unbuffered reset +239 ps; mh_tdec and mh_chest with their sub-modules kept, mh_tdec on RTL before C33 | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 3 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
@@ -141,9 +141,10 @@ either corner (synthesis notes, Layout).
 
 | unit | laid out as | result (setup at WC, hold at BC) |
 |---|---|---|
-| mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +284.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +105.8 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes) and mh_tdec_hard (one lane) routing, no result yet; mh_tdec_core not laid out |
-| mh_chest | three parts one by one | mh_chest_stream met, +22.5 and +20.4 ps, 17,371 cells; mh_chest_est and mh_chest_store not laid out |
-| mh_bus, mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec | whole | not laid out |
+| mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +311.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +109.5 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes), mh_tdec_hard (one lane) and mh_tdec_core not laid out |
+| mh_chest | three parts one by one | mh_chest_stream met, +21.5 and +20.4 ps, 17,371 cells; mh_chest_est and mh_chest_store not laid out |
+| mh_bus | whole | met, +63.3 and +22.5 ps, 7,945 cells |
+| mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec | whole | not laid out |
 | mh_regs, mh_fft, mh_idft (and its six stages), mh_demap, mh_ctl, mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
 
 ## Known issues
@@ -153,21 +154,19 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
-- Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` only
+- Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` only mh_bus,
   mh_tdec_setup, mh_tdec_input and mh_chest_stream have a finished layout, all met, mh_chest_stream
-  by +22.5 ps at WC. mh_tdec_seq and mh_tdec_hard had not left detailed routing. Every other unit,
-  reduced build and sub-module (mh_bus, mh_crc, mh_harq, mh_ingress, mh_eq, mh_rrec, the
-  reduced mh_regs, mh_fft, mh_idft, mh_demap, mh_ctl and mh_enc, the six mh_idft stages,
-  mh_tdec_core, mh_chest_est and mh_chest_store) has no layout with these budgets. Detailed routing
-  takes half an hour to 3.5 hours for 5,000 to 45,000 cells here, with memory in proportion to the
-  die area (19 GB for the 57,000 µm² core of the reduced mh_idft), so a few routes run side by side.
-- The port budgets miss 2.504 ns before placement in two units: mh_bus (-115 ps, the AXI arbiter's
-  ready from the requesters' valid) and mh_ctl (-47 ps, the HARQ stride into the admission window
-  check, 26 cells). The budget of each bit is set by the worst path through its net, so a path
-  through a part between two nets whose worst paths run elsewhere, or a second branch of a net,
-  can get less than its own share (synthesis notes, Synthesis). The sub-modules of mh_idft are
-  linked flat, so the ports of its stages get half the cycle on each side, and the logic of a unit
-  between its laid-out sub-modules and the glue of mh_bdm are timed before placement only.
+  by +21.5 ps at WC. Every other unit, reduced build and sub-module (mh_crc, mh_harq, mh_ingress,
+  mh_eq, mh_rrec, the reduced mh_regs, mh_fft, mh_idft, mh_demap, mh_ctl and mh_enc, the six mh_idft
+  stages, mh_tdec_seq, mh_tdec_hard, mh_tdec_core, mh_chest_est and mh_chest_store) has no layout
+  with these budgets. Detailed routing takes half an hour to 3.5 hours for 5,000 to 45,000 cells
+  here, with memory in proportion to the die area (19 GB for the 57,000 µm² core of the reduced
+  mh_idft), so a few routes run side by side.
+- The sub-modules of mh_idft are linked flat when the port budgets are written, so the ports of its
+  stages get half the cycle on each side, and the logic of a unit between its laid-out sub-modules
+  and the glue of mh_bdm are timed before placement only. A port bit that carries no timed path in
+  the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in
+  the part that owns it (synthesis notes, Constraints).
 - No top-level test runs on the whole netlist, because its 1.2 million cells would need about 23 GB
   in Verilator. The unit-test cases added with design review C30 and C31 have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
