@@ -351,4 +351,4 @@ The rows come from these reviews:
      - ``constraints.sdc`` gave every input and output 30% of the cycle, so the driving side of a boundary was allowed 70% before its output and the receiving side 70% after its input, and a register-to-register path across two parts laid out separately (the sub-modules of mh_tdec and mh_chest, the stages of mh_idft, and every pair of units) could take 140% of the cycle and pass both layouts, for example ``o_rd`` of ``mh_tdec_seq`` into the extrinsic read enable of ``mh_tdec_core``.
      - serious
      - Per-bit port budgets from the linked design (``make port-budgets``), which add up to the cycle at every boundary (synthesis notes, Constraints). A bit that carries no timed path in the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in the part, and a port that the table does not list gets half the cycle on each side.
-     - ``make synth UNIT=<part>`` and ``make pnr UNIT=<part>`` with the new budgets (synthesis notes, Layout, which lists the parts laid out with them)
+     - ``make synth UNIT=<unit>`` of every unit and of mh_chest_est, mh_chest_stream and mh_chest_store with the new budgets, and ``make pnr`` with ``pnr-report`` of the parts that the synthesis notes list (Layout). The sub-modules of mh_tdec, the reduced builds and the stages of mh_idft have not been timed with them before placement.

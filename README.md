@@ -135,8 +135,8 @@ Each target is the requirement's figure, and each value was measured by the targ
 | `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | not measured with the current cases (known issues) | `.ci/run` |
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 52 minutes (3,127 s, 191 processor minutes) beside four layouts and a whole-design timing run: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
-Every layout was made by `make pnr` with the stock flow and the port budgets of
-`syn/port_budgets.txt`. "Met" means every net routed, no DRC violation and no negative slack at
+Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
+port budgets of `syn/port_budgets.txt`. "Met" means every net routed, no DRC violation and no negative slack at
 either corner (synthesis notes, Layout).
 
 | unit | laid out as | result (setup at WC, hold at BC) |
@@ -167,7 +167,7 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   and the glue of mh_bdm are timed before placement only. A port bit that carries no timed path in
   the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in
   the part that owns it (synthesis notes, Constraints).
-- No top-level test runs on the whole netlist, because its 1.2 million cells would need about 23 GB
+- No top-level test runs on the whole netlist, because its 1.3 million cells would need about 23 GB
   in Verilator. The unit-test cases added with design review C30 and C31 have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
   testbench draws backpressure from the shared generator in several processes. The `gls-top` runs of
