@@ -129,9 +129,9 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 158 rows (126 drawn, 22 chosen, 10 restored): 139 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
 | Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +168 (104,908 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +268 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>` |
-| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +495 ps (in mh_idft), into mh_ctl +705, into mh_rrec +848, no failing endpoint; 1,335,293 cells, 154,743 flip-flops, 483 macros, 624,168 µm²; unbuffered reset +239 ps; mh_tdec and mh_chest with their sub-modules kept, mh_tdec on RTL before C33 | `make synth-whole MH_PARTS=1` |
+| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +495 ps (in mh_idft), into mh_ctl +705, into mh_rrec +848, no failing endpoint; 1,335,293 cells, 154,743 flip-flops, 483 macros, 624,168 µm²; unbuffered reset +239 ps; mh_tdec and mh_chest with their sub-modules kept, mh_tdec on RTL before C33 | `syn/sta_whole.tcl` in the environment of `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
-| Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 3 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
+| Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
 | `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | not measured with the current cases (known issues) | `.ci/run` |
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 52 minutes (3,127 s, 191 processor minutes) beside four layouts and a whole-design timing run: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
@@ -168,13 +168,11 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in
   the part that owns it (synthesis notes, Constraints).
 - No top-level test runs on the whole netlist, because its 1.3 million cells would need about 23 GB
-  in Verilator. The unit-test cases added with design review C30 and C31 have not run on netlists,
+  in Verilator. The unit-test cases of design review C30 and those of C31 in mh_tdec have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
   testbench draws backpressure from the shared generator in several processes. The `gls-top` runs of
-  mh_harq (before the held read request, one flip-flop and one OR term on `o_ar_valid`) and mh_crc
-  (before C27) and the netlist runs of mh_tdec (before C31) are on RTL since changed, and so are
-  every netlist run of mh_harq, mh_ctl, mh_rrec, mh_enc and mh_tdec, which came before the
-  admission event, the QPP reduction and the job queue of mh_rrec (design review C32 to C34).
+  mh_crc (before C27) and the netlist runs of mh_tdec (before C31, and so before the QPP reduction
+  of C33) are on RTL since changed.
 - Netlist runs leave out the checks of internal signals (`MH_TB_INTERNAL`), among them the fetch
   checks of mh_harq, the drain order of mh_rrec, the throughput count and five kill points of
   mh_enc, the write queue check of mh_idft and the systematic-copy fault of mh_tdec. They run in
