@@ -31,6 +31,20 @@ synth-glue:
 WHOLE_UNITS ?= $(MH_UNITS)
 WHOLE_BLACKBOXES := $(filter-out $(WHOLE_UNITS),$(MH_UNITS))
 
+# Port budgets of the parts laid out on their own: the unit netlists linked under the glue, with
+# mh_tdec and mh_chest synthesized with their laid-out sub-modules kept (MH_PARTS=1), timed at
+# WC, and every boundary net split between its two sides (syn/port_budgets.tcl).
+MH_PARTS_UNITS := mh_tdec mh_chest
+parts_netlist = $(abspath $(BUILD))/syn/$(1)_parts/results/asap7/$(1)/base/1_2_yosys.v
+BUDGET_NETLISTS := $(foreach unit,$(MH_UNITS),$(if $(filter $(unit),$(MH_PARTS_UNITS)),\
+  $(call parts_netlist,$(unit)),$(call unit_netlist,$(unit))))
+
+define parts_netlist_rule
+$(call parts_netlist,$(1)):
+	$$(MAKE) -f syn/synth.mk UNIT=$(1) MH_PARTS=1 MH_SYNTH_TAG=_parts
+endef
+$(foreach unit,$(MH_PARTS_UNITS),$(eval $(call parts_netlist_rule,$(unit))))
+
 # unit netlists linked under the glue of mh_bdm and timed at the slow corner; MH_PARTS=1 links the
 # netlists of make port-budgets instead
 WHOLE_NETLISTS = $(if $(MH_PARTS),$(BUDGET_NETLISTS),$(foreach unit,$(WHOLE_UNITS),$(call unit_netlist,$(unit))))
@@ -47,20 +61,6 @@ synth-whole: $(WHOLE_NETLISTS)
 	  || (tail -20 sta.log; exit 1)
 	cat $(WHOLE)/summary_whole.txt $(WHOLE)/time.txt > $(WHOLE)/summary.txt
 	@cat $(WHOLE)/summary.txt
-
-# Port budgets of the parts laid out on their own: the unit netlists linked under the glue, with
-# mh_tdec and mh_chest synthesized with their laid-out sub-modules kept (MH_PARTS=1), timed at
-# WC, and every boundary net split between its two sides (syn/port_budgets.tcl).
-MH_PARTS_UNITS := mh_tdec mh_chest
-parts_netlist = $(abspath $(BUILD))/syn/$(1)_parts/results/asap7/$(1)/base/1_2_yosys.v
-BUDGET_NETLISTS := $(foreach unit,$(MH_UNITS),$(if $(filter $(unit),$(MH_PARTS_UNITS)),\
-  $(call parts_netlist,$(unit)),$(call unit_netlist,$(unit))))
-
-define parts_netlist_rule
-$(call parts_netlist,$(1)):
-	$$(MAKE) -f syn/synth.mk UNIT=$(1) MH_PARTS=1 MH_SYNTH_TAG=_parts
-endef
-$(foreach unit,$(MH_PARTS_UNITS),$(eval $(call parts_netlist_rule,$(unit))))
 
 port-budgets: $(BUDGET_NETLISTS)
 	@if [ ! -f $(GLUE_NETLIST) ]; then $(MAKE) synth-glue; fi
