@@ -179,9 +179,8 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - No top-level test runs on the whole netlist, because its 1.3 million cells would need about 23 GB
   in Verilator. The unit-test cases of design review C30 and those of C31 in mh_tdec have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
-  testbench draws backpressure from the shared generator in several processes. The `gls-top` runs of
-  mh_crc (before C27) and the netlist runs of mh_tdec (before C31, and so before the QPP reduction
-  of C33) are on RTL since changed.
+  testbench draws backpressure from the shared generator in several processes. The netlist runs of
+  mh_tdec (before C31, and so before the QPP reduction of C33) are on RTL since changed.
 - Netlist runs leave out the checks of internal signals (`MH_TB_INTERNAL`), among them the fetch
   checks of mh_harq, the drain order of mh_rrec, the throughput count and five kill points of
   mh_enc, the write queue check of mh_idft and the systematic-copy fault of mh_tdec. They run in
