@@ -181,6 +181,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
   testbench draws backpressure from the shared generator in several processes. The netlist runs of
   mh_tdec (before C31, and so before the QPP reduction of C33) are on RTL since changed.
+  In the netlist run of `abort_writeback` with mh_crc, `CAR_STATUS[1]` reads 0 where the RTL run
+  reads `UNDERRUN`. The case does not check that bit, and the cause is not traced. Other seeds read
+  `UNDERRUN` on both builds, and the start-up of that run is 83 cycles longer on the netlist.
 - Netlist runs leave out the checks of internal signals (`MH_TB_INTERNAL`), among them the fetch
   checks of mh_harq, the drain order of mh_rrec, the throughput count and five kill points of
   mh_enc, the write queue check of mh_idft and the systematic-copy fault of mh_tdec. They run in
