@@ -13,14 +13,20 @@ export VERILOG_FILES = $(foreach file,$(MH_UNIT_RTL),$(if $(filter $(basename $(
 export SDC_FILE = $(MH_ROOT)/syn/constraints.sdc
 
 # reduced builds
-# MH_REDUCE_<unit> cuts counts of a unit past 40,000 cells for its layout. NAME=value sets a
-# top-module parameter and package.NAME=value a package constant, read from a checked copy in the
-# work folder. Layout applies it, and synthesis only with MH_REDUCED=1.
+# MH_REDUCE_<unit> cuts counts of a unit past 40,000 cells, or of a part whose macros make its
+# core too large, for its layout. NAME=value sets a top-module parameter and package.NAME=value a
+# package constant, read from a checked copy in the work folder. Layout applies it, and synthesis
+# only with MH_REDUCED=1.
 MH_REDUCE_mh_ctl = mh_pkg.N_JOB_SLOTS=16 mh_pkg.SLOT_W=4
 MH_REDUCE_mh_fft = mh_fft_pkg.N_PAIRS=2
 MH_REDUCE_mh_demap = mh_pkg.QM_MAX=2
 MH_REDUCE_mh_enc = mh_enc_pkg.CB_WORDS=16
 MH_REDUCE_mh_idft = STAGES=0
+# Routing memory grows with the core, which the macros of mh_rrec and mh_chest_store fill, so both
+# keep their memories shallower on a smaller kind. 128 words is the fewest that stays a macro in
+# mh_rrec, and mh_chest_store keeps two rows of fakeram7_256x32 in every column.
+MH_REDUCE_mh_rrec = mh_rrec_pkg.HALF_DEPTH=128
+MH_REDUCE_mh_chest_store = mh_chest_pkg.STORE_DEPTH=512
 # The encoder's QPP lookup is left out of mh_regs, because the decoder's lookup reads the same
 # table through the same logic and keeps the path. With 129 entries the lookup still selects on
 # all eight index bits.

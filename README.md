@@ -148,7 +148,7 @@ either corner (synthesis notes, Layout).
 | mh_harq | whole, 35% | not laid out |
 | mh_ingress | whole | not laid out |
 | mh_eq | whole | not laid out |
-| mh_rrec | whole | not laid out |
+| mh_rrec | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
 | mh_regs | reduced (synthesis notes, Reduced builds and sub-modules) | met, +147.1 and +22.6 ps, 39,986 cells |
 | mh_fft | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
@@ -166,9 +166,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` mh_tdec_setup,
   mh_tdec_input, mh_tdec_seq, mh_tdec_hard, mh_chest_stream, mh_chest_est, mh_bus, mh_crc, mh_regs
   and mh_demap have a finished layout, all met, mh_chest_stream by +21.5 ps at WC the closest. These
-  parts have no layout with these budgets yet: mh_harq, mh_ingress, mh_eq and mh_rrec (whole), the
-  reduced mh_fft, mh_idft, mh_ctl and mh_enc, the six stages of mh_idft, mh_tdec_core and
-  mh_chest_store. Detailed routing holds memory in proportion to the die area (up to 19 GB for the
+  parts have no layout with these budgets yet: mh_harq, mh_ingress and mh_eq (whole), the reduced
+  mh_fft, mh_idft, mh_ctl, mh_enc, mh_rrec and mh_chest_store, the six stages of mh_idft and
+  mh_tdec_core. Detailed routing holds memory in proportion to the die area (up to 19 GB for the
   57,000 µm² core of the reduced mh_idft), so at most two routes run side by side here, and it takes
   half an hour to 3.5 hours for 5,000 to 45,000 cells.
 - The sub-modules of mh_idft are linked flat when the port budgets are written, so the ports of its
