@@ -142,7 +142,7 @@ either corner (synthesis notes, Layout).
 | unit | laid out as | result (setup at WC, hold at BC) |
 |---|---|---|
 | mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +311.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +109.5 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes) met, +112.6 and +21.5 ps, 26,694 cells; mh_tdec_hard (one lane) met, +294.7 and +30.8 ps, 23,189 cells; mh_tdec_core not laid out |
-| mh_chest | three parts one by one | mh_chest_stream met, +21.5 and +20.4 ps, 17,371 cells; mh_chest_est met, +68.0 and +23.5 ps, 37,138 cells; mh_chest_store not laid out |
+| mh_chest | three parts one by one | mh_chest_stream met, +21.5 and +20.4 ps, 17,371 cells; mh_chest_est met, +68.0 and +23.5 ps, 37,138 cells; mh_chest_store (reduced) met, +213.4 and +20.4 ps, 15,477 cells, 24 macros |
 | mh_bus | whole | met, +63.3 and +22.5 ps, 7,945 cells |
 | mh_crc | whole | met, +134.3 and +22.0 ps, 23,843 cells, 7 macros |
 | mh_harq | whole, 35% | not laid out |
@@ -153,7 +153,7 @@ either corner (synthesis notes, Layout).
 | mh_fft | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
 | mh_ctl | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
-| mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
+| mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | met, +70.8 and +30.5 ps, 52,250 cells, 28 macros |
 | mh_idft | reduced, and its six stages one by one | not laid out |
 
 ## Known issues
@@ -164,10 +164,10 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
 - Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` mh_tdec_setup,
-  mh_tdec_input, mh_tdec_seq, mh_tdec_hard, mh_chest_stream, mh_chest_est, mh_bus, mh_crc, mh_regs
-  and mh_demap have a finished layout, all met, mh_chest_stream by +21.5 ps at WC the closest. These
-  parts have no layout with these budgets yet: mh_harq, mh_ingress and mh_eq (whole), the reduced
-  mh_fft, mh_idft, mh_ctl, mh_enc, mh_rrec and mh_chest_store, the six stages of mh_idft and
+  mh_tdec_input, mh_tdec_seq, mh_tdec_hard, mh_chest_stream, mh_chest_est, mh_chest_store, mh_bus,
+  mh_crc, mh_regs, mh_demap and mh_enc have a finished layout, all met, mh_chest_stream by +21.5 ps
+  at WC the closest. These parts have no layout with these budgets yet: mh_harq, mh_ingress and
+  mh_eq (whole), the reduced mh_fft, mh_idft, mh_ctl and mh_rrec, the six stages of mh_idft and
   mh_tdec_core. Detailed routing holds memory in proportion to the die area (up to 19 GB for the
   57,000 µm² core of the reduced mh_idft), so at most two routes run side by side here, and it takes
   half an hour to 3.5 hours for 5,000 to 45,000 cells.
