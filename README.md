@@ -141,13 +141,13 @@ either corner (synthesis notes, Layout).
 
 | unit | laid out as | result (setup at WC, hold at BC) |
 |---|---|---|
-| mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +311.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +109.5 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes) met, +112.6 and +21.5 ps, 26,694 cells; mh_tdec_hard (one lane) met, +294.7 and +30.8 ps, 23,189 cells; mh_tdec_core not laid out |
+| mh_tdec | five sub-modules one by one, memories of the 16-engine build | mh_tdec_setup (sixteen lanes) met, +311.5 and +23.9 ps, 4,062 cells; mh_tdec_input (one lane) met, +109.5 and +20.2 ps, 5,952 cells, 12 macros; mh_tdec_seq (four lanes) met, +112.6 and +21.5 ps, 26,694 cells; mh_tdec_hard (one lane) met, +294.7 and +30.8 ps, 23,189 cells; mh_tdec_core (two lanes) met, +103.6 and +20.9 ps, 47,520 cells, 15 macros |
 | mh_chest | three parts one by one | mh_chest_stream met, +21.5 and +20.4 ps, 17,371 cells; mh_chest_est met, +68.0 and +23.5 ps, 37,138 cells; mh_chest_store (reduced) met, +213.4 and +20.4 ps, 15,477 cells, 24 macros |
 | mh_bus | whole | met, +63.3 and +22.5 ps, 7,945 cells |
 | mh_crc | whole | met, +134.3 and +22.0 ps, 23,843 cells, 7 macros |
-| mh_harq | whole, 35% | not laid out |
+| mh_harq | whole, 35% | met, +40.9 and +23.6 ps, 43,931 cells, 13 macros |
 | mh_ingress | whole | not laid out |
-| mh_eq | whole | not laid out |
+| mh_eq | whole | met, +158.9 and +26.8 ps, 44,193 cells |
 | mh_rrec | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
 | mh_regs | reduced (synthesis notes, Reduced builds and sub-modules) | met, +147.1 and +22.6 ps, 39,986 cells |
 | mh_fft | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
@@ -164,13 +164,13 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
 - Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` mh_tdec_setup,
-  mh_tdec_input, mh_tdec_seq, mh_tdec_hard, mh_chest_stream, mh_chest_est, mh_chest_store, mh_bus,
-  mh_crc, mh_regs, mh_demap and mh_enc have a finished layout, all met, mh_chest_stream by +21.5 ps
-  at WC the closest. These parts have no layout with these budgets yet: mh_harq, mh_ingress and
-  mh_eq (whole), the reduced mh_fft, mh_idft, mh_ctl and mh_rrec, the six stages of mh_idft and
-  mh_tdec_core. Detailed routing holds memory in proportion to the die area (up to 19 GB for the
-  57,000 µm² core of the reduced mh_idft), so at most two routes run side by side here, and it takes
-  half an hour to 3.5 hours for 5,000 to 45,000 cells.
+  mh_tdec_input, mh_tdec_seq, mh_tdec_hard, mh_tdec_core, mh_chest_stream, mh_chest_est,
+  mh_chest_store, mh_bus, mh_crc, mh_harq, mh_eq, mh_regs, mh_demap and mh_enc have a finished
+  layout, all met, mh_chest_stream by +21.5 ps at WC the closest. These parts have no layout with
+  these budgets yet: mh_ingress (whole), the reduced mh_fft, mh_idft, mh_ctl and mh_rrec and the six
+  stages of mh_idft. Detailed routing holds memory in proportion to the die area (up to 19 GB for
+  the 57,000 µm² core of the reduced mh_idft), so at most two routes run side by side here, and it
+  takes half an hour to 3.5 hours for 5,000 to 45,000 cells.
 - The sub-modules of mh_idft are linked flat when the port budgets are written, so the ports of its
   stages get half the cycle on each side, and the logic of a unit between its laid-out sub-modules
   and the glue of mh_bdm are timed before placement only. A port bit that carries no timed path in
