@@ -105,7 +105,10 @@ MH_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fa
 export ADDITIONAL_LEFS = $(foreach macro,$(MH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# With the 2 um halo the clock tree step of the reduced mh_rrec could not legalize 25 buffers
+# between its sixteen macros, so its macros keep 5 um apart.
+export MACRO_PLACE_HALO = $(or $(MH_MACRO_HALO_$(UNIT)),2 2)
+MH_MACRO_HALO_mh_rrec = 5 5
 
 # corners
 export CORNER = WC
