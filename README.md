@@ -93,7 +93,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make synth UNIT=<module>` | unit synthesis and slow-corner timing (`MH_REDUCED=1` for the layout's reduction; `make -f syn/synth.mk synth-netlist`, `synth-libs` or `synth-timing` runs one step); flat `mh_bdm` without `UNIT`, which does not finish | 2 minutes (`mh_bus`) to 43 (`mh_idft`) | `FLOW_HOME` |
 | `make synth-whole` | the glue of `mh_bdm` (`synth-glue`) linked with the unit netlists and timed | 11 to 25 minutes and up to 4.8 GB in OpenSTA, after the unit syntheses | `FLOW_HOME` |
 | `make port-budgets` | the per-bit port budgets of every laid-out part from the linked design (`syn/port_budgets.txt`), with mh_tdec and mh_chest synthesized with their sub-modules kept | 4 minutes and 4.5 GB in OpenSTA after the unit syntheses | `FLOW_HOME` |
-| `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | half an hour to 3.5 hours, up to 19 GB | `FLOW_HOME` |
+| `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | 19 minutes to 1 h 10 min and up to 19.8 GB with four to eight threads (`NUM_CORES`) | `FLOW_HOME` |
 | `make -f syn/pnr.mk pnr-report` or `pnr-clean`, `make -f syn/synth.mk synth-clean` (with `UNIT=`) | the layout summary again, or removal of a work folder | not timed | `FLOW_HOME` |
 | `make gls UNIT=<module>` | the unit test on the netlist in Verilator, then `make gls-reset`, the reset check from unknown state in Icarus | build about 2 to 15 minutes, reset check 1 s to 5.4 minutes | `FLOW_HOME`, Icarus Verilog |
 | `make gls-top UNIT=<module> T=<test>` | one case with the unit's netlist in place of its RTL (`gls-top-build`, `gls-top-run`) | build up to an hour and 6.5 GB | `FLOW_HOME` |
@@ -172,9 +172,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   memory rule of the synthesis notes (Reduced builds and sub-modules) its route would need about 21
   GB, so it was not run. The clock tree step of the reduced mh_idft could not legalize two of its
   clock buffers, so that run stopped before routing, and no second run was made. The six stages of
-  mh_idft were not run. Detailed routing holds memory in proportion to the die area (up to 19 GB for
-  the 57,000 µm² core of the reduced mh_idft), so at most two routes run side by side here, and it
-  takes half an hour to 3.5 hours for 5,000 to 45,000 cells.
+  mh_idft were not run. Detailed routing holds memory in proportion to the cells and the core area
+  (19.8 GB for the reduced mh_rrec), so at most two routes run side by side here, and with four to
+  eight threads it took 19 minutes to 1 h 10 min for 15,000 to 54,000 cells.
 - The sub-modules of mh_idft are linked flat when the port budgets are written, so the ports of its
   stages get half the cycle on each side, and the logic of a unit between its laid-out sub-modules
   and the glue of mh_bdm are timed before placement only. A port bit that carries no timed path in
