@@ -70,7 +70,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 
 | target | what it does | how long | needs |
 |---|---|---|---|
-| `.ci/run` | the CI run above | 52 minutes (`JOBS=4`, shared eight cores) | Verilator 5, slang, Yosys, SymbiYosys, eqy, rumur, ccache, cc, Python |
+| `.ci/run` | the CI run above | 19 minutes (`JOBS=4`, eight cores shared with one layout) | Verilator 5, slang, Yosys, SymbiYosys, eqy, rumur, ccache, cc, Python |
 | `make` | `make lint`, `make test`, `make elab` | as its parts | as its parts |
 | `make test` | every unit test, the model's self-test, `make top_selftest` and every top-level case | not timed alone | Verilator, Python with NumPy and SciPy |
 | `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and on `mh_tdec` at 2, 4 and 8 engines; Yosys checks for latches, loops, undriven and multiply driven nets | 2.7 minutes with the next two | Verilator 5, slang, Yosys with `read_slang` |
@@ -133,7 +133,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
 | `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | not measured with the current cases (known issues) | `.ci/run` |
-| `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 52 minutes (3,127 s, 191 processor minutes) beside four layouts and a whole-design timing run: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
+| `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 19 minutes (1,137 s, 99 processor minutes) beside one layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
 port budgets of `syn/port_budgets.txt`. "Met" means every net routed, no DRC violation and no negative slack at
