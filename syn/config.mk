@@ -21,7 +21,6 @@ MH_REDUCE_mh_ctl = mh_pkg.N_JOB_SLOTS=16 mh_pkg.SLOT_W=4
 MH_REDUCE_mh_fft = mh_fft_pkg.N_PAIRS=2
 MH_REDUCE_mh_demap = mh_pkg.QM_MAX=2
 MH_REDUCE_mh_enc = mh_enc_pkg.CB_WORDS=16
-MH_REDUCE_mh_idft = STAGES=0
 # Routing memory grows with the core, which the macros of mh_rrec, mh_chest_store and mh_ingress
 # fill, so they keep their memories shallower on a smaller kind. 128 words is the fewest that stays
 # a macro in mh_rrec and in the sample rings of mh_ingress, and mh_chest_store keeps two rows of
@@ -31,6 +30,11 @@ MH_REDUCE_mh_chest_store = mh_chest_pkg.STORE_DEPTH=512
 # The ring pointers of mh_ingress keep their 13 bits, and the macro view drops the top four bits
 # of the word address.
 MH_REDUCE_mh_ingress = mh_ingress_pkg.RING_SAMPLES=256
+# The inverse DFT is laid out without its stages and each stage alone, and every symbol buffer keeps
+# its banks at 128 words, the fewest that stays a macro, on one fakeram7_128x64 in place of two
+# fakeram7_2048x39. The word addresses keep their 11 bits and the macro view drops the top four.
+MH_REDUCE_mh_idft = STAGES=0 mh_idft_pkg.IDFT_BANK_WORDS=128
+MH_REDUCE_mh_idft_stage = mh_idft_pkg.IDFT_BANK_WORDS=128
 # The encoder's QPP lookup is left out of mh_regs, because the decoder's lookup reads the same
 # table through the same logic and keeps the path. With 129 entries the lookup still selects on
 # all eight index bits.
