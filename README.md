@@ -148,7 +148,7 @@ either corner (synthesis notes, Layout).
 | mh_harq | whole, 35% | met, +40.9 and +23.6 ps, 43,931 cells, 13 macros |
 | mh_eq | whole | met, +158.9 and +26.8 ps, 44,193 cells |
 | mh_rrec | reduced (synthesis notes, Reduced builds and sub-modules) | met, +28.7 and +25.1 ps, 53,788 cells, 20 macros |
-| mh_ingress | reduced (synthesis notes, Reduced builds and sub-modules) | not laid out |
+| mh_ingress | reduced (synthesis notes, Reduced builds and sub-modules) | met, +365.6 and +14.2 ps, 32,574 cells, 4 macros |
 | mh_regs | reduced (synthesis notes, Reduced builds and sub-modules) | met, +147.1 and +22.6 ps, 39,986 cells |
 | mh_fft | reduced (synthesis notes, Reduced builds and sub-modules) | met, +346.8 and +13.6 ps, 33,411 cells, 17 macros |
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
@@ -165,10 +165,10 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   finish.
 - Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` mh_tdec_setup,
   mh_tdec_input, mh_tdec_seq, mh_tdec_hard, mh_tdec_core, mh_chest_stream, mh_chest_est,
-  mh_chest_store, mh_bus, mh_crc, mh_harq, mh_eq, mh_rrec, mh_regs, mh_fft, mh_demap, mh_ctl and
-  mh_enc have a finished layout, all met, mh_chest_stream by +21.5 ps at WC the closest. These parts
-  have no layout with these budgets yet: the reduced mh_idft and mh_ingress and the six stages of
-  mh_idft. The clock tree step of the reduced mh_idft could not legalize two of its clock buffers,
+  mh_chest_store, mh_bus, mh_crc, mh_harq, mh_eq, mh_rrec, mh_regs, mh_fft, mh_demap, mh_ctl,
+  mh_enc and mh_ingress have a finished layout, all met, mh_chest_stream by +21.5 ps at WC the
+  closest. These parts have no layout with these budgets yet: the reduced mh_idft and the six stages
+  of mh_idft. The clock tree step of the reduced mh_idft could not legalize two of its clock buffers,
   so that run stopped before routing, and no second run was made. The six stages of mh_idft were not
   run. Detailed routing holds memory in proportion to the cells and the core area (19.8 GB for the
   reduced mh_rrec), so at most two routes run side by side here, and with four to eight threads it
