@@ -141,6 +141,5 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON = 0.20
 export SKIP_LAST_GASP = 1
 # Hold is repaired with a margin, because routing can take back what the repair at clock tree
-# synthesis left at the fast corner: the reduced mh_idft ended at -9.2 ps after routing, from a
-# flip-flop into a macro's data input.
+# synthesis left at the fast corner, on paths from a flip-flop into a macro's data input.
 export HOLD_SLACK_MARGIN = 25

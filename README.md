@@ -154,7 +154,7 @@ either corner (synthesis notes, Layout).
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
 | mh_ctl | reduced (synthesis notes, Reduced builds and sub-modules) | met, +134.7 and +17.9 ps, 44,093 cells, 7 macros |
 | mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | met, +70.8 and +30.5 ps, 52,250 cells, 28 macros |
-| mh_idft | reduced, and its six stages one by one | not laid out |
+| mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +144.9 and +18.4 ps, 39,022 cells, 14 macros; the stages not laid out |
 
 ## Known issues
 
@@ -163,16 +163,15 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
-- Layout is unfinished (table above). With the port budgets of `syn/port_budgets.txt` mh_tdec_setup,
-  mh_tdec_input, mh_tdec_seq, mh_tdec_hard, mh_tdec_core, mh_chest_stream, mh_chest_est,
-  mh_chest_store, mh_bus, mh_crc, mh_harq, mh_eq, mh_rrec, mh_regs, mh_fft, mh_demap, mh_ctl,
-  mh_enc and mh_ingress have a finished layout, all met, mh_chest_stream by +21.5 ps at WC the
-  closest. These parts have no layout with these budgets yet: the reduced mh_idft and the six stages
-  of mh_idft. The clock tree step of the reduced mh_idft could not legalize two of its clock buffers,
-  so that run stopped before routing, and no second run was made. The six stages of mh_idft were not
-  run. Detailed routing holds memory in proportion to the cells and the core area (19.8 GB for the
-  reduced mh_rrec), so at most two routes run side by side here, and with four to eight threads it
-  took 19 minutes to 1 h 10 min for 15,000 to 54,000 cells.
+- Layout is unfinished (table above). mh_tdec_setup, mh_tdec_input, mh_tdec_seq, mh_tdec_hard,
+  mh_tdec_core, mh_chest_stream, mh_chest_est, mh_chest_store, mh_bus, mh_crc, mh_harq, mh_eq,
+  mh_rrec, mh_regs, mh_fft, mh_demap, mh_ctl, mh_enc, mh_ingress and the reduced mh_idft have a
+  finished layout signed off against the port budgets of `syn/port_budgets.txt`, all met,
+  mh_chest_stream by +21.5 ps at WC the closest. Six of them were placed and routed with an earlier
+  table (synthesis notes, Layout). The six stages of mh_idft have no layout yet. Detailed routing
+  holds memory in proportion to the cells and the core area (19.8 GB for the reduced mh_rrec), so at
+  most two routes run side by side here, and with four to eight threads it took 19 minutes to
+  1 h 10 min for 15,000 to 54,000 cells.
 - The sub-modules of mh_idft are linked flat when the port budgets are written, so the ports of its
   stages get half the cycle on each side, and the logic of a unit between its laid-out sub-modules
   and the glue of mh_bdm are timed before placement only. A port bit that carries no timed path in
