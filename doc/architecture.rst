@@ -464,8 +464,8 @@ Engine count
 ~~~~~~~~~~~~
 
 The engine count ``N`` is the parameter ``N_ENGINES`` of mh_tdec, a power of
-two from 1 to 16. mh_bdm builds 16 engines, and a smaller count serves a
-reduced layout. The parallelism rule above applies with ``N`` in place of 16,
+two from 1 to 16. mh_bdm builds 16 engines, and ``make lint`` also checks
+2, 4 and 8. The parallelism rule above applies with ``N`` in place of 16,
 so at four engines ``P = 1`` at K = 40, ``P = 2`` from K = 64 to 120 and
 ``P = 4`` from K = 128 up (``M = 1,536`` at K = 6,144). An engine's segment
 holds up to ``6,144/N`` steps in up to ``192/N`` windows, and every memory and
@@ -574,7 +574,7 @@ synth UNIT=mh_tdec``). The same buffers held in flip-flops, as sixteen lane
 arrays of 384 bits, gave 371,638 cells, 45,326 flip-flops and 77,600 square
 micrometres, of which the buffers with their read multiplexers and the CRC
 check took 106,327 cells, 18,770 flip-flops and about 15,000 square
-micrometres. The synthesis notes (Unit synthesis, Results) give the figures of
+micrometres. The synthesis notes (Results) give the figures of
 the current RTL.
 
 With early stop on, the first half-iteration ``h`` whose decisions pass ends

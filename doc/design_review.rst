@@ -183,7 +183,7 @@ The rows come from these reviews:
      - Start value registers ``CRC_INIT_A`` and ``CRC_INIT_B`` (reset all ones) used by every CRC engine. The decoder's check of a single code block starts from the value that reaches the start value after the leading fillers.
      - ``make unit T=crc`` (all-zero jobs), ``make unit T=crc_engine``, ``make top T=crc_zero_word`` (all-zero codeword with loaded start values completes CRC_FAIL at the iteration cap)
    * - C2
-     - M grows between jobs (M = 1 then 100): every stage of mh_idft waits for a whole symbol, so the latency difference of about 7 x 12 x (M1 - M0) cycles leaves up to 3,798 idle output cycles, above the 300 setup cycles of the front end's budget.
+     - M grows between jobs (M = 1 then 100): every stage of mh_idft waits for a whole symbol, so the latency difference of about 7 x 12 x (M1 - M0) cycles leaves up to 8,316 idle output cycles, above the 300 setup cycles of the front end's budget.
      - serious
      - Stage buffers are rings read at a fixed delay of 1,200 cycles after a symbol's first element, so every symbol has about the latency of the largest one and a change of M costs no idle output.
      - ``make unit T=idft`` (size-step phase, M = 1 to 100 and back among 16 jobs, fails above 300 idle cycles; 0 measured)

@@ -58,19 +58,19 @@ reference model and decoder performance notes in `dv/`. Software uses `sw/mh_bdm
 
 ## Running
 
-The tools are named in the table. `.ci/run` installs SciPy, rumur and ccache when they are missing,
-elsewhere `python3 -m pip install numpy scipy` and `apt-get install rumur ccache` do. `FLOW_HOME`
+The tools are named in the table. `.ci/run` installs NumPy, SciPy, rumur and ccache when they are
+missing. Elsewhere `python3 -m pip install numpy scipy` and `apt-get install rumur ccache` do. `FLOW_HOME`
 names the flow folder of the OpenROAD flow scripts (ASAP7, with OpenSTA).
 
 `.ci/run` starts its test step, `make coverage JOBS="$JOBS"`, beside `make lint`, `make elab`,
 `make model`, `bash syn/ram/check/run.sh` and `make formal JOBS="$JOBS"`, and starts
-`make mutants JOBS="$JOBS"` when the static checks end. It fails at the end, naming every failed
+`make mutants JOBS="$JOBS"` when the static checks and `make formal` end. It fails at the end, naming every failed
 step. `JOBS` is all cores by default. Tests and mutant rows listed in `dv/known_failures.txt` fail
 without failing the run. Times are from a shared eight-core machine unless marked idle.
 
 | target | what it does | how long | needs |
 |---|---|---|---|
-| `.ci/run` | the CI run above | 19 minutes (`JOBS=4`, eight cores shared with one layout) | Verilator 5, slang, Yosys, SymbiYosys, eqy, rumur, ccache, cc, Python |
+| `.ci/run` | the CI run above | 19 minutes (`JOBS=4`, eight cores shared with one layout) | Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and Yices, eqy, rumur, ccache, cc, Python |
 | `make` | `make lint`, `make test`, `make elab` | as its parts | as its parts |
 | `make test` | every unit test, the model's self-test, `make top_selftest` and every top-level case | not timed alone | Verilator, Python with NumPy and SciPy |
 | `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and on `mh_tdec` at 2, 4 and 8 engines; Yosys checks for latches, loops, undriven and multiply driven nets | 2.7 minutes with the next two | Verilator 5, slang, Yosys with `read_slang` |
@@ -95,7 +95,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make port-budgets` | the per-bit port budgets of every laid-out part from the linked design (`syn/port_budgets.txt`), with mh_tdec and mh_chest synthesized with their sub-modules kept | 4 minutes and 4.5 GB in OpenSTA after the unit syntheses | `FLOW_HOME` |
 | `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | 19 minutes to 1 h 10 min and up to 19.8 GB with four to eight threads (`NUM_CORES`) | `FLOW_HOME` |
 | `make -f syn/pnr.mk pnr-report` or `pnr-clean`, `make -f syn/synth.mk synth-clean` (with `UNIT=`) | the layout summary again, or removal of a work folder | not timed | `FLOW_HOME` |
-| `make gls UNIT=<module>` | the unit test on the netlist in Verilator, then `make gls-reset`, the reset check from unknown state in Icarus | build about 2 to 15 minutes, reset check 1 s to 5.4 minutes | `FLOW_HOME`, Icarus Verilog |
+| `make gls UNIT=<module>` | the unit test on the netlist in Verilator, then `make gls-reset`, the reset check from unknown state in Icarus | build 2 to 87 minutes (mh_idft and mh_tdec the longest), reset check 1 s to 5.4 minutes | `FLOW_HOME`, Icarus Verilog |
 | `make gls-top UNIT=<module> T=<test>` | one case with the unit's netlist in place of its RTL (`gls-top-build`, `gls-top-run`) | build up to an hour and 6.5 GB | `FLOW_HOME` |
 | `make clean` | removes `build/` | not timed | |
 
@@ -216,10 +216,10 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   171 is proved only with memories as flip-flops, because its fault renames the registers merged
   into a read port, and eqy stops on an unrelated match (`push_entry`).
 - Mutant rows 2, 10, 13 to 15, 28, 43, 98, 119, 127, 131, 146, 149 and 151 are unused. Row 43 (the
-  power-of-two check of `mh_bus_arb` inverted) stops every copy at elaboration, row 98 left with the
-  acquire-done output of `mh_harq_table`, which no longer exists, and the lines of the others were
-  rewritten, so their faults sit on the new lines in rows 159, 161 and 163 to 172.
-  `scripts/mutants.py` has 1,660 lines and its own expression parser, so it is no short script.
+  power-of-two check of `mh_bus_arb` inverted) stops every copy at elaboration. Row 98 names the
+  acquire-done output of `mh_harq_table` and the others name lines that the RTL does not have, and
+  their faults are planted in rows 159, 161 and 163 to 172. `scripts/mutants.py` has 1,660 lines
+  with its own expression parser.
 - The seeds of `make seeds`, `random_13` to `_16` and `random_enc_5` to `_9` each passed once, on RTL
   since changed. The coverage data of `random_1` to `_5`, `_48`, `_50`, `random_enc_2` and
   `random_wide_16` add nothing to the tests in CI.
