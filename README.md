@@ -132,7 +132,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +495 ps (in mh_idft), into mh_ctl +705, into mh_rrec +846, no failing endpoint; 1,342,632 cells, 154,765 flip-flops, 483 macros, 625,114 µm²; unbuffered reset +246 ps; mh_tdec and mh_chest with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
-| `.ci/run`, two cores (`taskset -c 0,1`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | not measured with the current cases (known issues) | `.ci/run` |
+| `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 55 minutes (3,327 s, 111 processor minutes) beside layouts: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 19 minutes (1,137 s, 99 processor minutes) beside one layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
@@ -277,7 +277,7 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - The encoder selects about 11.6 bits a cycle, so a K = 6,144 block of more than about 70,000 bits
   takes over 6,144 cycles (worked out, not measured). No legal job has E_r equal to the circular
   buffer, so that case is untested.
-- `.ci/run` has not been timed on two cores with the current cases. With `JOBS=4` on eight cores
-  shared with four layouts it took 52 minutes and 191 processor minutes, so on two cores it may take
-  about 100 minutes, within 120 but far above the half hour aimed at. `make bler-rtl`, `make fullload`
-  and `make toff-sweep` stay outside CI for their run time.
+- On two cores beside layouts `.ci/run` took 55 minutes, within the 75 allowed but well above the half hour aimed
+  at. Its test step (`make coverage`, 55 minutes) takes nearly all of it, and the other steps run
+  beside it. `make bler-rtl`, `make fullload` and `make toff-sweep` stay outside CI for their run
+  time.
