@@ -81,7 +81,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make top-build` | both top-level simulators (`top_build_default`, `top_build_reduced` build one) | about 7 minutes | Verilator |
 | `make top_selftest`, `make top_all` | the testbench against its stand-in (three clean runs, eleven planted faults); every case in turn without the runner | not timed | top-level simulator |
 | `make seeds` | the random seeds outside `make test` (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`, `FULL_SEEDS`) under `make -j` | not timed | top-level simulator |
-| `make coverage` | every check of `make test` on instrumented builds, then each RTL folder against the targets; `make coverage-report` prints the report again with the uncovered lines | 41.6 minutes (`JOBS=8`) and 60.7 (`JOBS=2`) before the latest cases, 94 with them on shared cores | Verilator, Python |
+| `make coverage` | every check of `make test` on instrumented builds, then each RTL folder against the targets; `make coverage-report` prints the report again with the uncovered lines | 55 minutes (`JOBS=2`, two cores beside layouts, the test step of `.ci/run`) | Verilator, Python |
 | `make formal` | every proof and the broken copies that must fail | 10.2 minutes (`JOBS=8`), 14.6 (`JOBS=2`) | SymbiYosys, Bitwuzla, Yices, ABC |
 | `make -C dv/formal <proof>` | one proof or broken copy; `sim` and `lint` run and build the concurrent forms | 1 s to 4.6 minutes | as `make formal` |
 | `make mutants` | every row of `dv/mutants.tsv` against its test, in copies of the design | 11.6 minutes (`JOBS=8`), 16.4 (`JOBS=2`) | Verilator, Python |
@@ -281,3 +281,6 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   at. Its test step (`make coverage`, 55 minutes) takes nearly all of it, and the other steps run
   beside it. `make bler-rtl`, `make fullload` and `make toff-sweep` stay outside CI for their run
   time.
+- `make mutants` prints beside a caught row the first line of its test log that mentions a
+  difference, which for rows 11, 164 and 170 is a line that reports none. The verdict comes from the
+  test's exit status, so the counts stand.
