@@ -97,6 +97,7 @@ MH_PART_MODULES_mh_tdec = mh_tdec_input$$mh_tdec.u_input mh_tdec_setup$$mh_tdec.
   mh_tdec_seq$$mh_tdec.u_seq mh_tdec_core$$mh_tdec.u_core mh_tdec_hard$$mh_tdec.u_hard
 MH_PART_MODULES_mh_chest = mh_chest_store$$mh_chest.u_store mh_chest_est$$mh_chest.u_est \
   mh_chest_stream$$mh_chest.u_stream
+MH_PART_MODULES_mh_idft = $(foreach stage,0 1 2 3 4 5,mh_idft_stage$$mh_idft.g_stage[$(stage)].u_stage)
 
 # The age-matrix loops of mh_ctl unroll past the default slang limit of 4,000 iterations.
 export SYNTH_SLANG_ARGS = --unroll-limit=100000 $(MH_SYNTH_ARGS)

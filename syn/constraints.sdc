@@ -21,6 +21,10 @@ set reference_register [lindex [get_cells -hierarchical -filter "ref_name =~ DFF
 set reference_pin [get_pins -of_objects $reference_register -filter "name == CLK"]
 # The ports of mh_bdm itself keep 30% of the cycle each, the budget of the block in the chip.
 set budget_design [current_design]
+# a stage of mh_idft laid out alone takes the lines of its own instance
+if {[info exists ::env(STAGE)] && $::env(STAGE) ne ""} {
+  append budget_design ".$::env(STAGE)"
+}
 set default_budget [expr {($budget_design eq "mh_bdm" ? 0.30 : 0.50) * $clk_period}]
 set_input_delay -clock i_clk -reference_pin $reference_pin -max $default_budget $data_inputs
 set_input_delay -clock i_clk -reference_pin $reference_pin -min 0.0 $data_inputs

@@ -32,9 +32,9 @@ WHOLE_UNITS ?= $(MH_UNITS)
 WHOLE_BLACKBOXES := $(filter-out $(WHOLE_UNITS),$(MH_UNITS))
 
 # Port budgets of the parts laid out on their own: the unit netlists linked under the glue, with
-# mh_tdec and mh_chest synthesized with their laid-out sub-modules kept (MH_PARTS=1), timed at
-# WC, and every boundary net split between its two sides (syn/port_budgets.tcl).
-MH_PARTS_UNITS := mh_tdec mh_chest
+# mh_tdec, mh_chest and mh_idft synthesized with their laid-out sub-modules kept (MH_PARTS=1),
+# timed at WC, and every boundary net split between its two sides (syn/port_budgets.tcl).
+MH_PARTS_UNITS := mh_tdec mh_chest mh_idft
 parts_netlist = $(abspath $(BUILD))/syn/$(1)_parts/results/asap7/$(1)/base/1_2_yosys.v
 BUDGET_NETLISTS := $(foreach unit,$(MH_UNITS),$(if $(filter $(unit),$(MH_PARTS_UNITS)),\
   $(call parts_netlist,$(unit)),$(call unit_netlist,$(unit))))

@@ -24,8 +24,15 @@ set period [expr {[get_property [get_clocks i_clk] period] * 1.0}]
 set allowance 100.0
 
 # parts: the unit instances under the top and the kept sub-modules under them
+# A module kept in several instances of a generate loop (the stages of mh_idft) gets the lines of
+# each instance under its own name, the module and the loop index, as mh_idft_stage.2, because
+# the largest delay of all instances would leave a path through one of them too little time.
 proc module_of {cell} {
-  return [lindex [split [get_property $cell ref_name] "\$"] 0]
+  lassign [split [get_property $cell ref_name] "\$"] module instance
+  if {[regexp {\[([0-9]+)\\?\]\.[^.]+$} $instance -> index]} {
+    append module ".$index"
+  }
+  return $module
 }
 set parts {}
 foreach cell [get_cells *] {
