@@ -133,16 +133,18 @@ def read_steps(logs):
 def read_build(work, reductions):
     """The reductions that pnr.mk passed on, checked against those of the work folder."""
     path = work / "reduction.txt"
+    # a stage of mh_idft laid out alone has its stage after the name
+    reduced_folder = re.search(r"_reduced(_[0-9]+)?$", work.name) is not None
     if path.is_file():
         recorded = path.read_text().split()
-    elif reductions or work.name.endswith("_reduced"):
+    elif reductions or reduced_folder:
         raise ReportError(f"missing report {path}")
     else:
         recorded = []
     if recorded != reductions:
         raise ReportError(f"{path}: built with '{' '.join(recorded)}', "
                           f"reported as '{' '.join(reductions)}'")
-    if work.name.endswith("_reduced") != bool(reductions):
+    if reduced_folder != bool(reductions):
         raise ReportError(f"{work}: folder name does not match the reductions "
                           f"'{' '.join(reductions)}'")
     for item in reductions:
