@@ -350,5 +350,5 @@ The rows come from these reviews:
    * - C35
      - ``constraints.sdc`` gave every input and output 30% of the cycle, so the driving side of a boundary was allowed 70% before its output and the receiving side 70% after its input, and a register-to-register path across two parts laid out separately (the sub-modules of mh_tdec and mh_chest, the stages of mh_idft, and every pair of units) could take 140% of the cycle and pass both layouts, for example ``o_rd`` of ``mh_tdec_seq`` into the extrinsic read enable of ``mh_tdec_core``.
      - serious
-     - Per-bit port budgets from the linked design (``make port-budgets``), which add up to the cycle at every boundary (synthesis notes, Constraints). A bit that carries no timed path in the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in the part, and a port that the table does not list gets half the cycle on each side.
-     - ``make synth UNIT=<unit>`` of every unit and of mh_chest_est, mh_chest_stream and mh_chest_store with the new budgets, and ``make pnr`` with ``pnr-report`` of the parts that the synthesis notes list (Layout). The sub-modules of mh_tdec, the reduced builds and the stages of mh_idft have not been timed with them before placement.
+     - Per-bit port budgets from the linked design (``make port-budgets``), with mh_tdec, mh_chest and mh_idft linked with their laid-out sub-modules kept and each stage of mh_idft with budgets of its own, which add up to the cycle at every boundary (synthesis notes, Constraints). A bit that carries no timed path in the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in the part, and a port that the table does not list gets half the cycle on each side.
+     - ``make synth UNIT=<unit>`` of every unit and of mh_chest_est, mh_chest_stream and mh_chest_store with the new budgets, and ``make pnr`` with ``pnr-report`` of the parts that the synthesis notes list (Layout). ``make synth`` of the reduced mh_rrec, mh_chest_store, mh_ingress and mh_idft and of the stages of mh_idft with them. The sub-modules of mh_tdec and the reduced builds of mh_fft, mh_ctl, mh_demap and mh_enc have not been timed with them before placement.

@@ -172,9 +172,12 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
   holds memory in proportion to the cells and the core area (19.8 GB for the reduced mh_rrec), so at
   most two routes run side by side here, and with four to eight threads it took 19 minutes to
   1 h 10 min for 15,000 to 54,000 cells.
-- The sub-modules of mh_idft are linked flat when the port budgets are written, so the ports of its
-  stages get half the cycle on each side, and the logic of a unit between its laid-out sub-modules
-  and the glue of mh_bdm are timed before placement only. A port bit that carries no timed path in
+- The logic of a unit between its laid-out sub-modules and the glue of mh_bdm are timed before
+  placement only. A port budget is split from the worst path through its net, so a path from an
+  input of a part to an output gets less than its share of the linked path when the worst path
+  through one of the two ports is another one. Stage 0 of mh_idft synthesized alone misses its
+  budgets by 25 ps (reduced) and 63 ps (full) from `i_wr` to `o_wr_ready` before placement
+  (synthesis notes, Paths of the reduced builds). A port bit that carries no timed path in
   the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in
   the part that owns it (synthesis notes, Constraints).
 - No top-level test runs on the whole netlist, because its 1.3 million cells would need about 23 GB
