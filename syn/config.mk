@@ -142,5 +142,7 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY_LB_ADDON = 0.20
 export SKIP_LAST_GASP = 1
 # Hold is repaired with a margin, because routing can take back what the repair at clock tree
-# synthesis left at the fast corner, on paths from a flip-flop into a macro's data input.
-export HOLD_SLACK_MARGIN = 25
+# synthesis left at the fast corner, on paths from a flip-flop into a macro's data input. At 25 ps
+# the route of stage 2 of mh_idft ended 2.3 ps short at BC on such a path, so it takes 50.
+export HOLD_SLACK_MARGIN = $(or $(MH_HOLD_MARGIN_$(UNIT)$(if $(STAGE),_$(STAGE))),25)
+MH_HOLD_MARGIN_mh_idft_stage_2 = 50
