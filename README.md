@@ -136,7 +136,8 @@ Each target is the requirement's figure, and each value was measured by the targ
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 19 minutes (1,137 s, 99 processor minutes) beside one layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
-port budgets of `syn/port_budgets.txt`. "Met" means every net routed, no DRC violation and no negative slack at
+port budgets of `syn/port_budgets.txt`, those laid out before the table gained the lines of the
+mh_idft stages by a bound on how far their slack can fall (synthesis notes, Layout). "Met" means every net routed, no DRC violation and no negative slack at
 either corner (synthesis notes, Layout).
 
 | unit | laid out as | result (setup at WC, hold at BC) |
@@ -154,7 +155,7 @@ either corner (synthesis notes, Layout).
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
 | mh_ctl | reduced (synthesis notes, Reduced builds and sub-modules) | met, +134.7 and +17.9 ps, 44,093 cells, 7 macros |
 | mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | met, +70.8 and +30.5 ps, 52,250 cells, 28 macros |
-| mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +144.9 and +18.4 ps, 39,022 cells, 14 macros; the stages not laid out |
+| mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +18.6 and +18.4 ps, 39,022 cells, 14 macros; stage 0 met, +18.0 and +7.2 ps, 39,296 cells; stage 1 not laid out; stage 2 missed hold at BC, +51.1 and -2.3 ps, 60,373 cells; stage 3 not laid out; stage 4 not laid out; stage 5 not laid out |
 
 ## Known issues
 
@@ -163,15 +164,15 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
-- Layout is unfinished (table above). mh_tdec_setup, mh_tdec_input, mh_tdec_seq, mh_tdec_hard,
-  mh_tdec_core, mh_chest_stream, mh_chest_est, mh_chest_store, mh_bus, mh_crc, mh_harq, mh_eq,
-  mh_rrec, mh_regs, mh_fft, mh_demap, mh_ctl, mh_enc, mh_ingress and the reduced mh_idft have a
-  finished layout signed off against the port budgets of `syn/port_budgets.txt`, all met,
-  mh_chest_stream by +21.5 ps at WC the closest. Six of them were placed and routed with an earlier
-  table (synthesis notes, Layout). The six stages of mh_idft have no layout yet. Detailed routing
-  holds memory in proportion to the cells and the core area (19.8 GB for the reduced mh_rrec), so at
-  most two routes run side by side here, and with four to eight threads it took 19 minutes to
-  1 h 10 min for 15,000 to 54,000 cells.
+- Layout is unfinished (table above). Every part but the stages of mh_idft has a finished layout
+  signed off against the port budgets of `syn/port_budgets.txt`, all met, mh_chest_stream by
+  +21.5 ps at WC the closest (at least +15.5 ps against the current table, synthesis notes, Layout).
+  Six of them were placed and routed with an earlier table. Of the stages of mh_idft, stage 0 is
+  met, stage 2 misses hold at BC by 2.3 ps on one path into a buffer macro with a hold margin of
+  25 ps, and stages 1, 3, 4 and 5 have no layout yet. Detailed routing holds memory in proportion to
+  the cells and the core area (19.8 GB for the reduced mh_rrec, 18.2 GB for stage 2 of mh_idft), so
+  at most two routes run side by side here, and with four to eight threads it took 19 minutes to
+  1 h 10 min for 15,000 to 60,000 cells.
 - The logic of a unit between its laid-out sub-modules and the glue of mh_bdm are timed before
   placement only. A port budget is split from the worst path through its net, so a path from an
   input of a part to an output gets less than its share of the linked path when the worst path
