@@ -288,3 +288,6 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - `make mutants` prints beside a caught row the first line of its test log that mentions a
   difference, which for rows 11, 164 and 170 is a line that reports none. The verdict comes from the
   test's exit status, so the counts stand.
+- The variant table of the decoder in the architecture (fixed-point model, 300 blocks at 0.43 dB)
+  gives 40 blocks lost for the design and 35 for the floating-point decoder, where `make bler-rtl`
+  on blocks of the same generator and seed gives 37 and 29. The table was not measured again.
