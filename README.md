@@ -81,7 +81,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make top-build` | both top-level simulators (`top_build_default`, `top_build_reduced` build one) | about 7 minutes | Verilator |
 | `make top_selftest`, `make top_all` | the testbench against its stand-in (three clean runs, eleven planted faults); every case in turn without the runner | not timed | top-level simulator |
 | `make seeds` | the random seeds outside `make test` (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`, `FULL_SEEDS`) under `make -j` | not timed | top-level simulator |
-| `make coverage` | every check of `make test` on instrumented builds, then each RTL folder against the targets; `make coverage-report` prints the report again with the uncovered lines | 55 minutes (`JOBS=2`, two cores beside layouts, the test step of `.ci/run`) | Verilator, Python |
+| `make coverage` | every check of `make test` on instrumented builds, then each RTL folder against the targets; `make coverage-report` prints the report again with the uncovered lines | 59 minutes (`JOBS=2`, two cores beside layouts, the test step of `.ci/run`) | Verilator, Python |
 | `make formal` | every proof and the broken copies that must fail | 10.2 minutes (`JOBS=8`), 14.6 (`JOBS=2`) | SymbiYosys, Bitwuzla, Yices, ABC |
 | `make -C dv/formal <proof>` | one proof or broken copy; `sim` and `lint` run and build the concurrent forms | 1 s to 4.6 minutes | as `make formal` |
 | `make mutants` | every row of `dv/mutants.tsv` against its test, in copies of the design | 11.6 minutes (`JOBS=8`), 16.4 (`JOBS=2`) | Verilator, Python |
@@ -132,7 +132,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +705, into mh_rrec +846, no failing endpoint; 1,357,004 cells, 155,025 flip-flops, 483 macros, 626,545 µm²; unbuffered reset +199 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
-| `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 55 minutes (3,327 s, 111 processor minutes) beside layouts: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
+| `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 59 minutes (3,559 s, 118 processor minutes) beside layouts: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 19 minutes (1,137 s, 99 processor minutes) beside one layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
@@ -281,8 +281,8 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - The encoder selects about 11.6 bits a cycle, so a K = 6,144 block of more than about 70,000 bits
   takes over 6,144 cycles (worked out, not measured). No legal job has E_r equal to the circular
   buffer, so that case is untested.
-- On two cores beside layouts `.ci/run` took 55 minutes, within the 75 allowed but well above the half hour aimed
-  at. Its test step (`make coverage`, 55 minutes) takes nearly all of it, and the other steps run
+- On two cores beside layouts `.ci/run` took 59 minutes, within the 75 allowed but well above the half hour aimed
+  at. Its test step (`make coverage`, 59 minutes) takes nearly all of it, and the other steps run
   beside it. `make bler-rtl`, `make fullload` and `make toff-sweep` stay outside CI for their run
   time.
 - `make mutants` prints beside a caught row the first line of its test log that mentions a
