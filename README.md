@@ -155,7 +155,7 @@ either corner (synthesis notes, Layout).
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
 | mh_ctl | reduced (synthesis notes, Reduced builds and sub-modules) | met, +134.7 and +17.9 ps, 44,093 cells, 7 macros |
 | mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | met, +70.8 and +30.5 ps, 52,250 cells, 28 macros |
-| mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +18.6 and +18.4 ps, 39,022 cells, 14 macros; stage 0 met, +18.0 and +7.2 ps, 39,296 cells; stage 1 met, +114.8 and +12.4 ps, 46,163 cells; stage 2 missed hold at BC, +51.1 and -2.3 ps, 60,373 cells; stage 3 met, +109.4 and +24.7 ps, 59,858 cells; stage 4 met, +109.3 and +19.5 ps, 59,617 cells; stage 5 not laid out |
+| mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +18.6 and +18.4 ps, 39,022 cells, 14 macros; stage 0 met, +18.0 and +7.2 ps, 39,296 cells; stage 1 met, +114.8 and +12.4 ps, 46,163 cells; stage 2 missed hold at BC, +51.1 and -2.3 ps, 60,373 cells; stage 3 met, +109.4 and +24.7 ps, 59,858 cells; stage 4 met, +109.3 and +19.5 ps, 59,617 cells; stage 5 met, +120.0 and +4.1 ps, 42,789 cells |
 
 ## Known issues
 
@@ -167,9 +167,9 @@ timed before placement only. One unit test, `idft_empty`, is listed in `dv/known
 - Layout is unfinished (table above). Every part but the stages of mh_idft has a finished layout
   signed off against the port budgets of `syn/port_budgets.txt`, all met, mh_chest_stream by
   +21.5 ps at WC the closest (at least +15.5 ps against the current table, synthesis notes, Layout).
-  Six of them were placed and routed with an earlier table. Of the stages of mh_idft, stages 0, 1, 3 and 4
-  are met, stage 2 misses hold at BC by 2.3 ps on one path into a buffer macro with a hold margin of
-  25 ps, and stage 5 has no layout yet. Detailed routing holds memory in proportion to
+  Six of them were placed and routed with an earlier table. Of the stages of mh_idft, stages 0, 1, 3, 4
+  and 5 are met, and stage 2 misses hold at BC by 2.3 ps on one path into a buffer macro with a hold
+  margin of 25 ps. Detailed routing holds memory in proportion to
   the cells and the core area (19.8 GB for the reduced mh_rrec, 18.2 GB for stage 2 of mh_idft), so
   at most two routes run side by side here, and with four to eight threads it took 19 minutes to
   1 h 10 min for 15,000 to 60,000 cells.
