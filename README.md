@@ -155,30 +155,31 @@ either corner (synthesis notes, Layout).
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
 | mh_ctl | reduced (synthesis notes, Reduced builds and sub-modules) | met, +134.7 and +17.9 ps, 44,093 cells, 7 macros |
 | mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | met, +70.8 and +30.5 ps, 52,250 cells, 28 macros |
-| mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +18.6 and +18.4 ps, 39,022 cells, 14 macros; stage 0 met, +18.0 and +7.2 ps, 39,296 cells; stage 1 met, +114.8 and +12.4 ps, 46,163 cells; stage 2 missed hold at BC, +51.1 and -2.3 ps, 60,373 cells; stage 3 met, +109.4 and +24.7 ps, 59,858 cells; stage 4 met, +109.3 and +19.5 ps, 59,617 cells; stage 5 met, +120.0 and +4.1 ps, 42,789 cells |
+| mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +18.6 and +18.4 ps, 39,022 cells, 14 macros; stage 0 met, +18.0 and +7.2 ps, 39,296 cells; stage 1 met, +114.8 and +12.4 ps, 46,163 cells; stage 2 met, +51.1 and +15.7 ps, 63,211 cells; stage 3 met, +109.4 and +24.7 ps, 59,858 cells; stage 4 met, +109.3 and +19.5 ps, 59,617 cells; stage 5 met, +120.0 and +4.1 ps, 42,789 cells |
 
 ## Known issues
 
-Release 1.0 is not claimed, because not every unit has a finished layout and the whole design is
-timed before placement only. One unit test, `idft_empty`, is listed in `dv/known_failures.txt` (see below).
+Release 1.0 is not claimed, because the whole design is timed before placement only and the units
+are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failures.txt` (see below).
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
-- Layout is unfinished (table above). Every part but the stages of mh_idft has a finished layout
-  signed off against the port budgets of `syn/port_budgets.txt`, all met, mh_chest_stream by
-  +21.5 ps at WC the closest (at least +15.5 ps against the current table, synthesis notes, Layout).
-  Six of them were placed and routed with an earlier table. Of the stages of mh_idft, stages 0, 1, 3, 4
-  and 5 are met, and stage 2 misses hold at BC by 2.3 ps on one path into a buffer macro with a hold
-  margin of 25 ps. Detailed routing holds memory in proportion to
-  the cells and the core area (19.8 GB for the reduced mh_rrec, 18.2 GB for stage 2 of mh_idft), so
-  at most two routes run side by side here, and with four to eight threads it took 19 minutes to
-  1 h 10 min for 15,000 to 60,000 cells.
+- Every unit is laid out by parts, the large ones at reduced sizes or by sub-module (table above),
+  and every part is met against the port budgets of `syn/port_budgets.txt`, mh_idft stage 5 by
+  +4.1 ps hold at BC and mh_chest_stream by +21.5 ps setup at WC (at least +15.5 ps against the
+  current table) the closest. Six of the parts were placed and routed with an earlier table, and
+  those laid out before the table gained the lines of the mh_idft stages are signed off by a bound
+  (synthesis notes, Layout). Stage 2 of mh_idft met hold only with a margin of 50 ps, at 25 ps it
+  ended 2.3 ps short at BC on one path into a buffer macro. Detailed routing holds memory in
+  proportion to the cells and the core area (up to 19.8 GB here), so at most two routes run side
+  by side, and with four to eight threads it took 19 minutes to 1 h 10 min for 15,000 to 63,000
+  cells.
 - The logic of a unit between its laid-out sub-modules and the glue of mh_bdm are timed before
   placement only. A port budget is split from the worst path through its net, so a path from an
   input of a part to an output gets less than its share of the linked path when the worst path
   through one of the two ports is another one. Stage 0 of mh_idft synthesized alone misses its
-  budgets by 25 ps (reduced) and 63 ps (full) from `i_wr` to `o_wr_ready` before placement
-  (synthesis notes, Paths of the reduced builds). A port bit that carries no timed path in
+  budgets by 25 ps (reduced) and 63 ps (full) from `i_wr` to `o_wr_ready` before placement, and
+  its reduced layout meets them by +18.0 ps (synthesis notes, Paths of the reduced builds). A port bit that carries no timed path in
   the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in
   the part that owns it (synthesis notes, Constraints).
 - No top-level test runs on the whole netlist, because its 1.3 million cells would need about 23 GB
