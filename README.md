@@ -147,7 +147,7 @@ either corner (synthesis notes, Layout).
 | mh_bus | whole | met, +63.3 and +22.5 ps, 7,945 cells |
 | mh_crc | whole | met, +134.3 and +22.0 ps, 23,843 cells, 7 macros |
 | mh_harq | whole, 35% | met, +40.9 and +23.6 ps, 43,931 cells, 13 macros |
-| mh_eq | whole | met, +158.9 and +26.8 ps, 44,193 cells |
+| mh_eq | whole | met, +148.8 and +24.6 ps, 44,311 cells |
 | mh_rrec | reduced (synthesis notes, Reduced builds and sub-modules) | met, +28.7 and +25.1 ps, 53,788 cells, 20 macros |
 | mh_ingress | reduced (synthesis notes, Reduced builds and sub-modules) | met, +365.6 and +14.2 ps, 32,574 cells, 4 macros |
 | mh_regs | reduced (synthesis notes, Reduced builds and sub-modules) | met, +147.1 and +22.6 ps, 39,986 cells |
