@@ -136,8 +136,9 @@ Each target is the requirement's figure, and each value was measured by the targ
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 19 minutes (1,137 s, 99 processor minutes) beside one layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
-port budgets of `syn/port_budgets.txt`, those laid out before the table gained the lines of the
-mh_idft stages by a bound on how far their slack can fall (synthesis notes, Layout). "Met" means every net routed, no DRC violation and no negative slack at
+port budgets of `syn/port_budgets.txt`. mh_demap, mh_chest_stream and the parts whose budgets moved
+by 1 ps or less when the table gained the lines of the mh_idft stages are signed off against it by a
+bound on how far their slack can fall (synthesis notes, Layout). "Met" means every net routed, no DRC violation and no negative slack at
 either corner (synthesis notes, Layout).
 
 | unit | laid out as | result (setup at WC, hold at BC) |
@@ -168,8 +169,8 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
   and every part is met against the port budgets of `syn/port_budgets.txt`, mh_idft stage 5 by
   +4.1 ps hold at BC and mh_chest_stream by +21.5 ps setup at WC (at least +15.5 ps against the
   current table) the closest. Six of the parts were placed and routed with an earlier table, and
-  those laid out before the table gained the lines of the mh_idft stages are signed off by a bound
-  (synthesis notes, Layout). Stage 2 of mh_idft met hold only with a margin of 50 ps, at 25 ps it
+  mh_demap, mh_chest_stream and the parts whose budgets moved by 1 ps or less when the table gained
+  the lines of the mh_idft stages are signed off by a bound, not a new run (synthesis notes, Layout). Stage 2 of mh_idft met hold only with a margin of 50 ps, at 25 ps it
   ended 2.3 ps short at BC on one path into a buffer macro. Detailed routing holds memory in
   proportion to the cells and the core area (up to 19.8 GB here), so at most two routes run side
   by side, and with four to eight threads it took 19 minutes to 1 h 10 min for 15,000 to 63,000
