@@ -419,9 +419,10 @@ A completion is one 32-byte beat.
      - ``TIME`` when the completion was queued
 
 The ``TAG`` of the descriptor is not repeated; the host matches completions by
-``DESC_INDEX``. The host keeps at most ``2^(n+1)`` descriptors posted whose
-completions it has not read, with ``2^n`` entries in the descriptor ring, so
-that a ``DESC_INDEX`` names one job. ``DESC_INDEX`` holds the 13-bit ring
+``DESC_INDEX``. The host posts a descriptor only after it has read the
+completion of the descriptor posted ``2^(n+1)`` before it, with ``2^n``
+entries in the descriptor ring, so that a ``DESC_INDEX`` names one job.
+``DESC_INDEX`` holds the 13-bit ring
 index (see Rings), so its bits 31:29 are 0. Bits not listed in the table, and
 all of word 7, are written as 0.
 
@@ -1441,9 +1442,9 @@ Concurrent requests
   then applies as above, so a written 1 arms a new injection.
 * ``DESC_PROD`` may be written at any time; the block reads it before each
   fetch. It must stay below ``2^(n+1)`` and at most the ring size ahead of
-  ``DESC_CONS``. The host keeps at most ``2^(n+1)`` descriptors posted whose
-  completions it has not read (Completion). Other values are not checked and
-  make the block read entries that were not posted.
+  ``DESC_CONS``, and it moves over a descriptor only as the posting rule of
+  Completion allows. Other values are not checked and make the block read
+  entries that were not posted.
 * ``CPL_CONS`` may be written at any time and frees entries at once. It must
   stay below ``2^(n+1)`` and move forward only over entries up to
   ``CPL_PROD``. Other values are not checked, and the block may then write
