@@ -33,13 +33,18 @@ module mh_enc_turbo
 
   typedef enum logic [2:0] {
     E_IDLE,
-    E_LOOKUP,
-    E_REDUCE,
     E_SETUP,
     E_RUN,
     E_FLUSH,
     E_DONE
   } state_e;
+
+  typedef enum logic [1:0] {
+    P_IDLE,
+    P_LOOKUP,
+    P_REDUCE,
+    P_READY
+  } prep_e;
 
   typedef enum logic [1:0] {
     T_DATA,
@@ -61,6 +66,19 @@ module mh_enc_turbo
   logic                     dead;
   logic     [      K_W-1:0] pairs_r;
   logic     [      K_W-1:0] pair_r;
+  logic                     take;
+
+  // entry preparation for the next block
+  prep_e                    prep_state_r;
+  logic                     prep_sel_r;
+  logic                     prep_count_r;
+  logic     [      K_W-1:0] prep_k_r;
+  logic     [      K_W-1:0] prep_f1_r;
+  logic     [      K_W-1:0] prep_f2_r;
+  logic                     prep_target;
+  logic                     prep_start;
+  logic                     prep_drop;
+  logic                     prep_ready;
 
   // interleaver
   logic     [      K_W-1:0] f1_r;
@@ -212,13 +230,13 @@ module mh_enc_turbo
   assign odd_q = rd_sel_b_r ? g_buf[1].odd_rdata : g_buf[0].odd_rdata;
 
   // sequencing
-  assign o_qpp_idx = hdr_r[rd_sel_r].k_idx;
   assign issue = (state_r == E_RUN) && !dead;
   assign token = (pair_r < pairs_r) ? T_DATA : ((pair_r == pairs_r) ? T_TAIL0 : T_TAIL1);
   assign nat_read = (pair_r[2:0] == 3'd0) && (token == T_DATA);
 
-  // multiple of K for the entry reduction, K << 7 down to K
-  logic [QPP_MULT_W-1:0] multiple_r;
+  // a dropped block is taken without a matrix buffer or a prepared entry and released at once
+  assign take = (state_r == E_IDLE) && full_r[rd_sel_r] &&
+      ((prep_ready && i_mat_ready) || i_dead[hdr_r[rd_sel_r].slot]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,20 +250,9 @@ module mh_enc_turbo
     end else begin
       case (state_r)
         E_IDLE: begin
-          // a dropped block is taken without a matrix buffer and released at once
-          if (full_r[rd_sel_r] && (i_mat_ready || i_dead[hdr_r[rd_sel_r].slot])) begin
-            state_r <= E_LOOKUP;
-            cur_r   <= hdr_r[rd_sel_r];
-            count_r <= '0;
-          end
-        end
-        E_LOOKUP: begin
-          count_r <= count_r + 1'b1;
-          if (count_r == 2'(LOOKUP_CYCLES - 1)) state_r <= E_REDUCE;
-        end
-        E_REDUCE: begin
-          if (multiple_r == QPP_MULT_W'(cur_r.k)) begin
+          if (take) begin
             state_r <= E_SETUP;
+            cur_r   <= hdr_r[rd_sel_r];
             count_r <= '0;
           end
         end
@@ -270,18 +277,70 @@ module mh_enc_turbo
     end
   end
 
+  // entry of the next block to start, looked up and reduced while the current block runs
+  logic [QPP_MULT_W-1:0] prep_multiple_r;
+
+  assign o_qpp_idx   = hdr_r[prep_sel_r].k_idx;
+  assign prep_target = (state_r == E_IDLE) ? rd_sel_r : !rd_sel_r;
+  assign prep_start  = full_r[prep_target] && !i_dead[hdr_r[prep_target].slot];
+
+  // a block pushed behind a dropped one lands in its buffer, so a result is dropped as soon as
+  // its buffer empties or its slot dies
+  assign prep_drop   = !full_r[prep_sel_r] || i_dead[hdr_r[prep_sel_r].slot];
+  assign prep_ready  = (prep_state_r == P_READY) && (prep_sel_r == rd_sel_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prep_state_r <= P_IDLE;
+      prep_sel_r   <= 1'b0;
+      prep_count_r <= 1'b0;
+    end else if (prep_state_r != P_IDLE && (prep_drop || take)) begin
+      prep_state_r <= P_IDLE;
+    end else begin
+      case (prep_state_r)
+        P_IDLE: begin
+          if (prep_start) begin
+            prep_state_r <= P_LOOKUP;
+            prep_sel_r   <= prep_target;
+            prep_count_r <= 1'b0;
+          end
+        end
+        P_LOOKUP: begin
+          prep_count_r <= prep_count_r + 1'b1;
+          if (prep_count_r == 1'(LOOKUP_CYCLES - 1)) prep_state_r <= P_REDUCE;
+        end
+        P_REDUCE: begin
+          if (prep_multiple_r == QPP_MULT_W'(prep_k_r)) prep_state_r <= P_READY;
+        end
+        P_READY: ;
+      endcase
+    end
+  end
+
+  // restoring reduction, multiple K << 7 down to K
+  always_ff @(posedge i_clk) begin
+    case (prep_state_r)
+      P_IDLE:  prep_k_r <= hdr_r[prep_target].k;
+      P_LOOKUP: begin
+        prep_f1_r <= i_qpp.f1;
+        prep_f2_r <= i_qpp.f2;
+        prep_multiple_r <= QPP_MULT_W'(prep_k_r) << (QPP_REDUCE_STEPS - 1);
+      end
+      P_REDUCE: begin
+        prep_f1_r <= qpp_reduce_step(prep_f1_r, prep_multiple_r);
+        prep_f2_r <= qpp_reduce_step(prep_f2_r, prep_multiple_r);
+        prep_multiple_r <= prep_multiple_r >> 1;
+      end
+      P_READY: ;
+    endcase
+  end
+
   // interleaver setup and recursion, pi(i + 2) = pi(i) + g(i), g(i + 2) = g(i) + 8*f2
   always_ff @(posedge i_clk) begin
     case (state_r)
-      E_LOOKUP: begin
-        f1_r <= i_qpp.f1;
-        f2_r <= i_qpp.f2;
-        multiple_r <= QPP_MULT_W'(cur_r.k) << (QPP_REDUCE_STEPS - 1);
-      end
-      E_REDUCE: begin
-        f1_r <= qpp_reduce_step(f1_r, multiple_r);
-        f2_r <= qpp_reduce_step(f2_r, multiple_r);
-        multiple_r <= multiple_r >> 1;
+      E_IDLE: begin
+        f1_r <= prep_f1_r;
+        f2_r <= prep_f2_r;
       end
       E_SETUP: begin
         case (count_r)
@@ -473,9 +532,34 @@ module mh_enc_turbo
   end
 
 `ifndef SYNTHESIS
+  // pushes per buffer and the raw entry, to check a take against the preparation it uses
+  logic [7:0] push_count_r[N_BUFS];
+  logic [7:0] prep_push_r;
+  logic [K_W-1:0] entry_f1_r;
+  logic [K_W-1:0] entry_f2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) push_count_r <= '{default: '0};
+    else if (i_blk_valid && !full_r[wr_sel_r])
+      push_count_r[wr_sel_r] <= push_count_r[wr_sel_r] + 1'b1;
+    if (prep_state_r == P_IDLE && prep_start) prep_push_r <= push_count_r[prep_target];
+    if (prep_state_r == P_LOOKUP) begin
+      entry_f1_r <= i_qpp.f1;
+      entry_f2_r <= i_qpp.f2;
+    end
+  end
+
+  a_prep_reduced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prep_state_r == P_READY |-> prep_f1_r == K_W'(entry_f1_r % prep_k_r)
+      && prep_f2_r == K_W'(entry_f2_r % prep_k_r));
+  a_take_prepared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && !i_dead[hdr_r[rd_sel_r].slot] |-> prep_sel_r == rd_sel_r
+      && prep_push_r == push_count_r[rd_sel_r] && prep_k_r == hdr_r[rd_sel_r].k);
   a_qpp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == E_SETUP |-> f1_r < cur_r.k && f2_r < cur_r.k);
+      state_r == E_SETUP && !dead |-> f1_r < cur_r.k && f2_r < cur_r.k);
   a_pi_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && token == T_DATA |-> pi_even_r < cur_r.k && pi_odd_r < cur_r.k
@@ -489,7 +573,7 @@ module mh_enc_turbo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_we |-> i_mat_ready);
   a_dropped_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == E_LOOKUP && !i_mat_ready |-> dead);
+      state_r == E_SETUP && !i_mat_ready |-> dead);
 `endif
 
 endmodule
