@@ -33,6 +33,14 @@ RAISED = {
 # job kinds
 NORMAL, READ_ERROR, WRITE_ERROR, KILL, PERF = range(5)
 
+# phases: random memory on the normal table, random memory on the raised table, and a memory
+# without backpressure at a fixed latency on the normal table
+MAIN, RAISED_TABLE, STEADY = range(3)
+
+# where a kill at a fixed delay must find the job's block, anywhere or waiting behind another job's
+# block in the encoder queue or the selection queue
+ANYWHERE, ENCODER_QUEUE, SELECTION_QUEUE = range(3)
+
 
 def allocations():
     def smooth(m):
@@ -188,12 +196,60 @@ def main():
 
     # second phase, on the table with raised entries
     table = raised_table()
-    n_main = len(jobs)
     for tb, mod, m, rv in ((16, 0, 1, 0), (232, 0, 4, 1), (1000, 1, 10, 2), (2984, 1, 16, 0),
                            (3000, 1, 16, 0), (6504, 0, 50, 3), (6120, 2, 50, 1),
                            (6120 * 2 - 24, 3, 100, 2)):
-        jobs.append(dict(kind=NORMAL, tb=tb, mod=mod, m=m, rv=rv, table=table))
-    jobs.append(dict(kind=PERF, tb=6120 * 4 - 24, mod=3, m=100, rv=2, table=table))
+        jobs.append(dict(kind=NORMAL, tb=tb, mod=mod, m=m, rv=rv, table=table,
+                         phase=RAISED_TABLE))
+    jobs.append(dict(kind=PERF, tb=6120 * 4 - 24, mod=3, m=100, rv=2, table=table,
+                     phase=RAISED_TABLE))
+
+    # each group below starts from an idle unit, so the delay of a kill after its job's take finds
+    # the killed block in the same queue in both builds. The delays lie inside the waits seen on
+    # the RTL, about 900 to 4,000 cycles after the take in the encoder queue and 4,500 to 9,000
+    # in the selection queue, and the RTL build checks the queue at each kill.
+    # a job is (tb, mod, m, rv, kill delay, queue)
+    groups = [
+        # a running K = 6144 block, the killed block waiting behind it and a block of another K
+        # from another slot in its place, larger than the killed one and then smaller than a
+        # killed block of the running block's K
+        [(6120, 2, 12, 0, 0, ANYWHERE), (400, 0, 2, 0, 1500, ENCODER_QUEUE),
+         (6120, 1, 20, 1, 0, ANYWHERE)],
+        [(6120, 2, 12, 3, 0, ANYWHERE), (6120, 1, 20, 2, 2500, ENCODER_QUEUE),
+         (16, 0, 1, 1, 0, ANYWHERE)],
+        # a kill late in the wait, so the K = 3072 block is filled after the running block ends
+        [(6120, 2, 12, 1, 0, ANYWHERE), (2000, 1, 8, 3, 3850, ENCODER_QUEUE),
+         (3000, 1, 16, 2, 0, ANYWHERE)],
+        # selection queue, behind a block of 57,600 bits
+        [(6120, 3, 50, 2, 0, ANYWHERE), (1000, 1, 10, 0, 6000, SELECTION_QUEUE),
+         (4000, 1, 20, 3, 0, ANYWHERE)],
+        # blocks of 256 and 40 bits behind a K = 6144 block, each queued while the one before runs
+        [(6120, 2, 12, 0, 0, ANYWHERE), (232, 0, 4, 1, 0, ANYWHERE), (16, 0, 1, 2, 0, ANYWHERE),
+         (6120, 1, 20, 3, 0, ANYWHERE)],
+    ]
+    raised_groups = [
+        [(6120, 2, 12, 0, 0, ANYWHERE), (3304, 1, 16, 1, 2000, ENCODER_QUEUE),
+         (16, 0, 1, 2, 0, ANYWHERE)],
+        [(6120, 2, 12, 2, 0, ANYWHERE), (232, 0, 4, 3, 2500, ENCODER_QUEUE),
+         (3048, 1, 16, 0, 0, ANYWHERE)],
+        [(6120, 2, 12, 1, 0, ANYWHERE), (232, 0, 4, 2, 0, ANYWHERE), (16, 0, 1, 3, 0, ANYWHERE),
+         (1000, 1, 10, 0, 0, ANYWHERE)],
+    ]
+    for group, entries in enumerate(raised_groups, start=1):
+        for tb, mod, m, rv, kill_after, queue in entries:
+            jobs.append(dict(kind=KILL if kill_after else NORMAL, tb=tb, mod=mod, m=m, rv=rv,
+                             kill_after=kill_after, queue=queue, table=table, phase=RAISED_TABLE,
+                             group=group))
+
+    # third phase, the period from the done of a K = 6144 job to the done of the next one alike,
+    # at 10,800 and at 28,800 selected bits a block, then the groups on the normal table
+    for tb, mod, rv in ((6120 * 8 - 24, 2, 0), (6120 * 4 - 24, 3, 2)):
+        for _ in range(2):
+            jobs.append(dict(kind=PERF, tb=tb, mod=mod, m=100, rv=rv, phase=STEADY, align=True))
+    for group, entries in enumerate(groups, start=1):
+        for tb, mod, m, rv, kill_after, queue in entries:
+            jobs.append(dict(kind=KILL if kill_after else NORMAL, tb=tb, mod=mod, m=m, rv=rv,
+                             kill_after=kill_after, queue=queue, phase=STEADY, group=group))
 
     in_bytes = bytearray()
     exp_bytes = bytearray()
@@ -223,6 +279,10 @@ def main():
         k_idx = {k: i for i, k in enumerate(sizes)}
         in_addr += 32 * rng.randrange(0, 16)
         out_addr += 32 * rng.randrange(0, 16)
+        if job.get("align"):
+            # the same bursts for every job of the period measurement
+            in_addr = (in_addr + 4095) // 4096 * 4096
+            out_addr = (out_addr + 4095) // 4096 * 4096
         if job.get("kill_after") == -3:
             # a one-beat first burst, so the second can be queued behind its held aw
             out_addr = (out_addr + 511) // 512 * 512 + 480
@@ -231,6 +291,7 @@ def main():
             seg.k_minus, k_idx[seg.k_plus], k_idx.get(seg.k_minus, 0), seg.filler,
             seg.e[0], seg.e[-1], seg.num_cb - gamma, len(in_bytes), len(tb_data),
             len(exp_bytes), len(out_data), job.get("error_at", 0), job.get("kill_after", 0),
+            job.get("phase", MAIN), job.get("group", 0), job.get("queue", ANYWHERE),
         ]
         lines.append(" ".join(str(v) for v in fields))
         in_bytes += tb_data
@@ -249,14 +310,15 @@ def main():
         f.write(" ".join(str(c) for c in rv_col) + "\n")
         f.write(f"{tables.crc_poly_a()} {tables.crc_poly_b()}\n")
     with open(os.path.join(out, "raised.txt"), "w") as f:
-        f.write(f"{len(jobs) - n_main}\n")
         for k in sizes:
             f.write("%d %d\n" % table[k])
     for name, data in (("in.hex", in_bytes), ("exp.hex", exp_bytes)):
         with open(os.path.join(out, name), "w") as f:
             f.write("\n".join(f"{b:02x}" for b in data) + "\n")
-    print(f"gen: {len(jobs)} jobs, {len(jobs) - n_main} of them on the raised table, "
-          f"{len(in_bytes)} input bytes, {len(exp_bytes)} output bytes")
+    raised = sum(job.get("phase") == RAISED_TABLE for job in jobs)
+    steady = sum(job.get("phase") == STEADY for job in jobs)
+    print(f"gen: {len(jobs)} jobs, {raised} of them on the raised table and {steady} on the memory "
+          f"without backpressure, {len(in_bytes)} input bytes, {len(exp_bytes)} output bytes")
 
 
 if __name__ == "__main__":

@@ -3,7 +3,7 @@ module tb_enc;
   import mh_pkg::*;
   import mh_crc_pkg::*;
 
-  localparam int MAX_JOBS = 256;
+  localparam int MAX_JOBS = 512;
   localparam int MAX_IN = 1 << 20;
   localparam int MAX_OUT = 1 << 20;
   localparam longint WATCHDOG_CYCLES = 3000000;
@@ -18,6 +18,10 @@ module tb_enc;
   localparam int LATE_ERROR = 1500;
   localparam int LATE_AFTER = 500;
   localparam int K_PERF = 6144;
+  // encoder period budget at K = 6144, cycles a block
+  localparam int PERIOD_LIMIT = 3085;
+  localparam int STEADY_R_LATENCY = 120;
+  localparam int STEADY_B_LATENCY = 20;
   localparam int RESET_JOBS = 3;
   localparam longint RESET_AFTER = 3000;
   localparam int RESET_CYCLES = 5;
@@ -30,6 +34,12 @@ module tb_enc;
   localparam int WRITE_ERROR = 2;
   localparam int KILL = 3;
   localparam int PERF = 4;
+  localparam int MAIN = 0;
+  localparam int RAISED_TABLE = 1;
+  localparam int STEADY = 2;
+  localparam int ANYWHERE = 0;
+  localparam int ENCODER_QUEUE = 1;
+  localparam int SELECTION_QUEUE = 2;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -80,7 +90,6 @@ module tb_enc;
   int normal_f2[N_K_SIZES];
   int raised_f1[N_K_SIZES];
   int raised_f2[N_K_SIZES];
-  int n_raised;
   int poly_a;
   int poly_b;
 
@@ -107,6 +116,9 @@ module tb_enc;
   int j_exp_len[MAX_JOBS];
   int j_error_at[MAX_JOBS];
   int j_kill_after[MAX_JOBS];
+  int j_phase[MAX_JOBS];
+  int j_group[MAX_JOBS];
+  int j_queue[MAX_JOBS];
   longint j_accept[MAX_JOBS];
   longint j_done_cycle[MAX_JOBS];
   longint j_error_cycle[MAX_JOBS];
@@ -132,6 +144,8 @@ module tb_enc;
   longint cycle;
   int finished;
   int todo[$];
+  // memory without backpressure at fixed latencies
+  logic steady = 1'b0;
 
   task automatic fail(input string msg);
     errors++;
@@ -254,7 +268,7 @@ module tb_enc;
       r_valid  <= 1'b0;
       r_beat   <= 0;
     end else begin
-      ar_ready <= ($urandom_range(99) < READY_PERCENT);
+      ar_ready <= steady || ($urandom_range(99) < READY_PERCENT);
       if (ar_valid && ar_ready) begin
         burst_t b;
         int n;
@@ -276,11 +290,11 @@ module tb_enc;
         end
         b.addr = ar_addr;
         b.len  = ar_len;
-        b.due  = cycle + $urandom_range(60, 20);
+        b.due  = cycle + (steady ? STEADY_R_LATENCY : $urandom_range(60, 20));
         ar_q.push_back(b);
       end
       r_valid <= 1'b0;
-      r_gap = ($urandom_range(99) < 10);
+      r_gap = !steady && ($urandom_range(99) < 10);
       if (ar_q.size() != 0 && ar_q[0].due <= cycle && !r_gap) begin
         longint a;
         int n;
@@ -323,8 +337,8 @@ module tb_enc;
       w_beat   <= 0;
       in_burst <= 1'b0;
     end else begin
-      aw_ready_r <= ($urandom_range(99) < READY_PERCENT);
-      w_ready  <= ($urandom_range(99) < READY_PERCENT);
+      aw_ready_r <= steady || ($urandom_range(99) < READY_PERCENT);
+      w_ready  <= steady || ($urandom_range(99) < READY_PERCENT);
       if (aw_valid && aw_ready) begin
         burst_t b;
         int n;
@@ -343,13 +357,16 @@ module tb_enc;
       if (in_burst && !w_valid) fail("w valid dropped inside a burst");
       if (w_valid && w_ready) begin
         longint a;
+        int beat_job;
         if (aw_q.size() == 0) begin
           fail("w beat before its aw");
         end else begin
+          // output areas start on beats, so a beat holds bytes of one job at most
           a = aw_q[0].addr + 32 * w_beat;
+          beat_job = job_of_addr(a, 1'b1);
           for (int i = 0; i < 32; i++) begin
             if (w_strb[i]) begin
-              if (job_of_addr(a + i, 1'b1) < 0)
+              if (beat_job < 0 || a + i >= j_out[beat_job] + j_exp_len[beat_job])
                 fail($sformatf("byte written outside at %h", a + i));
               mem[a+i] = w_data[8*i+:8];
             end
@@ -359,7 +376,7 @@ module tb_enc;
             burst_t b;
             int n;
             b = aw_q.pop_front();
-            b.due = cycle + $urandom_range(30, 5);
+            b.due = cycle + (steady ? STEADY_B_LATENCY : $urandom_range(30, 5));
             // the failing response comes late, so that later bursts of the job are in flight
             n = job_of_addr(b.addr, 1'b1);
             b.err = 1'b0;
@@ -420,7 +437,9 @@ module tb_enc;
 `else
   initial begin
     $display("netlist build: the throughput count and the kill points inside the unit are left out,");
-    $display("those kills come %0d cycles after the job is taken", KILL_TIMED);
+    $display("those kills come %0d cycles after the job is taken, and the queue that a kill at",
+             KILL_TIMED);
+    $display("a fixed delay finds the block in is not checked");
   end
 `endif
 
@@ -485,21 +504,24 @@ module tb_enc;
       $display("TEST FAILED: raised.txt missing");
       $finish;
     end
-    code = $fscanf(fd, "%d", n_raised);
     for (int i = 0; i < N_K_SIZES; i++) begin
       code = $fscanf(fd, "%d %d", raised_f1[i], raised_f2[i]);
       if (code != 2) begin
-        $display("TEST FAILED: raised.txt line %0d unparsed", i + 2);
+        $display("TEST FAILED: raised.txt line %0d unparsed", i + 1);
         $finish;
       end
     end
     $fclose(fd);
     fd   = $fopen("jobs.txt", "r");
     code = $fscanf(fd, "%d", n_jobs);
+    if (code != 1 || n_jobs > MAX_JOBS) begin
+      $display("TEST FAILED: jobs.txt holds %0d jobs, at most %0d fit", n_jobs, MAX_JOBS);
+      $finish;
+    end
     for (int n = 0; n < n_jobs; n++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           j_kind[n],
           j_tb[n],
           j_in[n],
@@ -520,10 +542,17 @@ module tb_enc;
           j_exp_off[n],
           j_exp_len[n],
           j_error_at[n],
-          j_kill_after[n]
+          j_kill_after[n],
+          j_phase[n],
+          j_group[n],
+          j_queue[n]
       );
-      if (code != 21) begin
+      if (code != 24) begin
         $display("TEST FAILED: jobs.txt line %0d unparsed", n);
+        $finish;
+      end
+      if (j_out[n] % 32 != 0) begin
+        $display("TEST FAILED: job %0d output not on a beat", n);
         $finish;
       end
       clear_job(n);
@@ -545,11 +574,12 @@ module tb_enc;
     wait (mats_valid);
     @(posedge i_clk);
 
-    for (int n = 0; n < n_jobs - n_raised; n++) todo.push_back(n);
+    for (int n = 0; n < n_jobs; n++) if (j_phase[n] == MAIN) todo.push_back(n);
     run_jobs(WATCHDOG_CYCLES);
     if (finished < todo.size()) fail($sformatf("%0d of %0d jobs finished", finished, todo.size()));
     settle();
     raised_phase();
+    steady_phase();
     check_results();
     reset_phase();
     if (errors == 0) $display("TEST PASSED");
@@ -575,6 +605,7 @@ module tb_enc;
           kill_valid = 1'b1;
           kill_slot = SLOT_W'(s);
           j_kill_cycle[n] = cycle;
+          check_kill_point(n, s);
           break;
         end
       end
@@ -642,20 +673,43 @@ module tb_enc;
       return aw_stall() && u_dut.u_writer.desc_count_r != 0 &&
               u_dut.u_writer.desc_head.slot == SLOT_W'(s);
       -4: return u_dut.u_reader.can_issue && u_dut.u_reader.job_slot_r == SLOT_W'(s) && j_ar[n] > 1;
-      -1:
-      return u_dut.u_turbo.full_r[!u_dut.u_turbo.rd_sel_r] &&
-              u_dut.u_turbo.hdr_r[!u_dut.u_turbo.rd_sel_r].slot == SLOT_W'(s) &&
-              u_dut.u_turbo.state_r != 0 && u_dut.u_turbo.cur_r.slot != SLOT_W'(s);
-      -2:
-      return u_dut.u_select.full_r[!u_dut.u_select.rd_sel_r] &&
-              u_dut.u_select.hdr_r[!u_dut.u_select.rd_sel_r].slot == SLOT_W'(s) &&
-              u_dut.u_select.state_r != 0 && u_dut.u_select.cur_r.slot != SLOT_W'(s);
+      -1: return in_encoder_queue(s);
+      -2: return in_selection_queue(s);
 `else
       -7, -4, -3, -2, -1: return cycle >= j_accept[n] + KILL_TIMED;
 `endif
       default: return cycle >= j_accept[n] + j_kill_after[n];
     endcase
   endfunction
+
+`ifdef MH_TB_INTERNAL
+  // the slot's block waits in the queue of the encoder or of the selection stage while the stage
+  // works on a block of another slot
+  function automatic bit in_encoder_queue(input int s);
+    return u_dut.u_turbo.full_r[!u_dut.u_turbo.rd_sel_r] &&
+        u_dut.u_turbo.hdr_r[!u_dut.u_turbo.rd_sel_r].slot == SLOT_W'(s) &&
+        u_dut.u_turbo.state_r != 0 && u_dut.u_turbo.cur_r.slot != SLOT_W'(s);
+  endfunction
+
+  function automatic bit in_selection_queue(input int s);
+    return u_dut.u_select.full_r[!u_dut.u_select.rd_sel_r] &&
+        u_dut.u_select.hdr_r[!u_dut.u_select.rd_sel_r].slot == SLOT_W'(s) &&
+        u_dut.u_select.state_r != 0 && u_dut.u_select.cur_r.slot != SLOT_W'(s);
+  endfunction
+`endif
+
+  // a kill at a fixed delay must find the block where its group places it
+  task automatic check_kill_point(input int n, input int s);
+    string queue;
+    if (j_queue[n] == ANYWHERE) return;
+    queue = (j_queue[n] == ENCODER_QUEUE) ? "encoder" : "selection";
+`ifdef MH_TB_INTERNAL
+    if (j_queue[n] == ENCODER_QUEUE ? !in_encoder_queue(s) : !in_selection_queue(s))
+      fail($sformatf("kill of job %0d found its block outside the %s queue", n, queue));
+`endif
+    $display("timed kill of job %0d (K %0d) %0d cycles after its take, meant for the %s queue", n,
+             j_k_plus[n], cycle - j_accept[n], queue);
+  endtask
 
   task automatic offer(input int n, input int s);
     job = '0;
@@ -700,27 +754,53 @@ module tb_enc;
     for (int i = 0; i < j_exp_len[n]; i++) mem.delete(j_out[n] + i);
   endtask
 
-  // the last n_raised jobs on the table with raised entries, changed while the unit is idle
+  // the jobs of one phase group by group, each group from an idle unit
+  task automatic run_groups(input int phase, output int count);
+    int last;
+    last = -1;
+    count = 0;
+    for (int n = 0; n < n_jobs; n++)
+      if (j_phase[n] == phase && j_group[n] > last) last = j_group[n];
+    for (int g = 0; g <= last; g++) begin
+      todo.delete();
+      for (int n = 0; n < n_jobs; n++)
+        if (j_phase[n] == phase && j_group[n] == g) todo.push_back(n);
+      if (todo.size() == 0) continue;
+      run_jobs(cycle + WATCHDOG_CYCLES);
+      if (finished < todo.size())
+        fail($sformatf("%0d of %0d jobs finished in group %0d of phase %0d", finished,
+                       todo.size(), g, phase));
+      settle();
+      count += todo.size();
+    end
+  endtask
+
+  // the table with raised entries, changed while the unit is idle
   task automatic raised_phase();
+    int count;
     qpp_f1 = raised_f1;
     qpp_f2 = raised_f2;
-    todo.delete();
-    for (int n = n_jobs - n_raised; n < n_jobs; n++) todo.push_back(n);
-    run_jobs(cycle + WATCHDOG_CYCLES);
-    if (finished < todo.size())
-      fail($sformatf("%0d of %0d jobs finished on the raised table", finished, todo.size()));
-    settle();
+    run_groups(RAISED_TABLE, count);
     qpp_f1 = normal_f1;
     qpp_f2 = normal_f2;
-    $display("raised phase: %0d jobs on the table with entries raised by multiples of K",
-             todo.size());
+    $display("raised phase: %0d jobs on the table with entries raised by multiples of K", count);
+  endtask
+
+  // every ready high and every response at a fixed latency, so two jobs alike end exactly their
+  // own blocks apart
+  task automatic steady_phase();
+    int count;
+    steady = 1'b1;
+    run_groups(STEADY, count);
+    steady = 1'b0;
+    $display("steady phase: %0d jobs on a memory without backpressure", count);
   endtask
 
   // reset in mid-traffic, then the same jobs again from a job offered in the first cycle after
   task automatic reset_phase();
     int picked[$];
-    for (int n = 0; n < n_jobs - n_raised && picked.size() < RESET_JOBS; n++)
-      if (j_kind[n] == NORMAL && j_c[n] > 1) picked.push_back(n);
+    for (int n = 0; n < n_jobs && picked.size() < RESET_JOBS; n++)
+      if (j_phase[n] == MAIN && j_kind[n] == NORMAL && j_c[n] > 1) picked.push_back(n);
     todo = picked;
     foreach (picked[i]) forget(picked[i]);
     run_jobs(cycle + RESET_AFTER);
@@ -831,6 +911,40 @@ module tb_enc;
 `endif
     if (perf_fail)
       fail($sformatf("back-to-back K = %0d blocks over %0d cycles each", K_PERF, K_PERF));
+    check_period();
+  endtask
+
+  // period, from the done of a perf job of the steady phase to the done of the next one alike,
+  // over the later job's blocks. Both jobs end with the same flush, bursts and responses, so the
+  // span holds exactly the later job's blocks, the step from the earlier job's last one included.
+  task automatic check_period();
+    int measured;
+    measured = 0;
+    for (int n = 1; n < n_jobs; n++) begin
+      int p;
+      longint span;
+      longint period;
+      p = n - 1;
+      if (j_phase[n] != STEADY || j_kind[n] != PERF || j_phase[p] != STEADY || j_kind[p] != PERF ||
+          j_group[n] != j_group[p] || j_k_plus[n] != j_k_plus[p] || j_c[n] != j_c[p] ||
+          j_e_large[n] != j_e_large[p] || j_rv[n] != j_rv[p])
+        continue;
+      measured++;
+      if (j_done[n] == 0 || j_done[p] == 0 || (j_out[n] - j_out[p]) % 4096 != 0 ||
+          j_done_cycle[n] <= j_done_cycle[p]) begin
+        fail($sformatf("period of jobs %0d and %0d not measured", p, n));
+        continue;
+      end
+      span = j_done_cycle[n] - j_done_cycle[p];
+      period = (span + j_c[n] - 1) / j_c[n];
+      $display("period job %0d: K %0d, C %0d, E_r %0d: %0d cycles from the done of job %0d", n,
+               j_k_plus[n], j_c[n], j_e_large[n], span, p);
+      $display("PERF period %0d k %0d e %0d", period, j_k_plus[n], j_e_large[n]);
+      if (span > longint'(PERIOD_LIMIT) * j_c[n])
+        fail($sformatf("K = %0d period %0d cycles a block at E_r %0d, over %0d", j_k_plus[n],
+                       period, j_e_large[n], PERIOD_LIMIT));
+    end
+    if (measured == 0) fail("no period measured");
   endtask
 
 endmodule
