@@ -646,11 +646,14 @@ two bit banks. A QPP permutation of an even K has an odd ``f1`` and an even
 ``f2``, so ``pi(i)`` has the parity of ``i`` and the two interleaved reads of a
 cycle never meet in one bank. Each of the two lanes advances its address by
 ``pi(i+2) = pi(i) + g(i)`` and ``g(i+2) = g(i) + 8*f2 mod K`` with modular adds,
-seeded by modular doublings of ``f1`` and ``f2`` after both are reduced modulo
-K in eight cycles, one restoring subtraction of ``K << s`` a cycle. The QPP entry is read two
+seeded by modular doublings of ``f1`` and ``f2`` reduced modulo K. The entry of
+the next block to start is looked up and reduced while the current block runs,
+in eight cycles of one restoring subtraction of ``K << s`` each, and is dropped
+when its buffer empties or its slot is killed. The QPP entry is read two
 cycles after its index is set, so the table port may be combinational or have
 one register stage. The termination steps and their arrangement over the three
-streams follow the encoder trellis, and a block costs ``K/2 + 21`` cycles.
+streams follow the encoder trellis, and a block costs ``K/2 + 11`` cycles back
+to back.
 
 The three streams are written into the interleaver matrix row by row, with
 ``d2`` stored one position earlier so that the three bits of one matrix
@@ -837,7 +840,7 @@ Budgets
    * - HARQ read capacity
      - 256 beats in flight, over 2 beats/cycle at 120 cycles of latency
    * - encoder period, back-to-back K = 6,144 blocks
-     - 3,093 cycles per block, with 10,800 and with 28,800 selected bits per block (``make unit T=enc``)
+     - at most 3,085 cycles per block, with 10,800 and with 28,800 selected bits per block; 3,083 measured by ``make unit T=enc``
    * - kill to completion
      - at most 4,000 cycles
 

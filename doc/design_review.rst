@@ -31,6 +31,7 @@ The rows come from these reviews:
   mh_rrec and mh_tdec, timed against each memory's injected store.
 * C32 to C35: a review of the RTL and the sign-off constraints against the
   assertions, the interface specification and the budgets.
+* C36: the encoder period measured at the unit's ports against its budget.
 
 .. list-table::
    :header-rows: 1
@@ -340,7 +341,7 @@ The rows come from these reviews:
    * - C33
      - ``QPP[138]`` (K = 3,008) written with its f1 and f2 + 3,008, which gives the same permutation. The encoder's interleaver recursion and the decoder's g(0) and step subtracted K at most once, so ``a_qpp_range`` of ``mh_enc_turbo`` and ``a_quotient_fits`` of ``mh_tdec_setup`` fired; with assertions off 721 of 1,152 encoded bytes were wrong and the decoder addressed words outside the block.
      - serious
-     - Both setups reduce f1 and f2 modulo K over their whole 13-bit range before the recursions and the lane seeds, by restoring subtraction of ``K << s`` for s = 7 down to 0, one step a cycle (``qpp_reduce_step`` of ``mh_pkg``). The decoder setup still overlaps the previous block. An encoder block takes eight cycles more.
+     - Both setups reduce f1 and f2 modulo K over their whole 13-bit range before the recursions and the lane seeds, by restoring subtraction of ``K << s`` for s = 7 down to 0, one step a cycle (``qpp_reduce_step`` of ``mh_pkg``). The decoder setup still overlaps the previous block. An encoder block took eight cycles more, until C36.
      - ``make unit T=tdec``, ``T=tdec4`` and ``T=enc`` (entries raised by one or more multiples of K up to the 13-bit field, K = 40 to 6,144, against the reference model); ``make top T=qpp_unreduced_enc``, ``T=qpp_unreduced_dec`` and ``T=qpp_unreduced_reduced``
    * - C34
      - 24 decode jobs of one resource block (QPSK, TB 40, RB 0 to 23, one process each) posted before their subframe. ``mh_rrec`` held one current and one pending job and took the next only when the current job's last code block was accumulated, while every symbol spends about 8,400 cycles in ``mh_idft``, so at most three jobs were between dispatch and ``mh_rrec`` and the jobs left the front end three at a time, 61,548 cycles from the first job's first output write to the last job's, against 23 x 468 = 10,764 by the front-end budget (architecture, Budgets). 34 small jobs on one subframe then ended LATE.
@@ -352,3 +353,8 @@ The rows come from these reviews:
      - serious
      - Per-bit port budgets from the linked design (``make port-budgets``), with mh_tdec, mh_chest and mh_idft linked with their laid-out sub-modules kept and each stage of mh_idft with budgets of its own, which add up to the cycle at every boundary (synthesis notes, Constraints). A bit that carries no timed path in the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in the part, and a port that the table does not list gets half the cycle on each side.
      - ``make synth UNIT=<unit>`` of every unit and of mh_chest_est, mh_chest_stream and mh_chest_store with the new budgets, and ``make pnr`` with ``pnr-report`` of the parts that the synthesis notes list (Layout). ``make synth`` of the reduced mh_rrec, mh_chest_store, mh_ingress and mh_idft and of the stages of mh_idft with them. The sub-modules of mh_tdec and the reduced builds of mh_fft, mh_ctl, mh_demap and mh_enc have not been timed with them before placement.
+   * - C36
+     - Two encode jobs back to back, each 64QAM over 100 resource blocks with ``TB_SIZE`` 48,936, so eight K = 6,144 blocks of 10,800 selected bits. From done to done a block took 3,093 cycles against the encoder budget of 3,085 (architecture, Budgets), because the entry reduction of C33 ran in eight cycles between the lookup and the setup of every block and no other work of the block ran in them.
+     - minor
+     - ``mh_enc_turbo`` looks up and reduces the entry of the next block to start while the current block runs, and takes the head straight into its setup when that entry is ready. A prepared entry is dropped when its buffer empties or its slot is killed, because a block pushed behind a dropped one lands in the same buffer. A block costs ``K/2 + 11`` cycles, 3,083 at K = 6,144.
+     - ``make unit T=enc`` (the period from done to done of back-to-back K = 6,144 jobs at 10,800 and 28,800 selected bits, at most 3,085, through the ports; the block waiting behind the running one killed at fixed delays and replaced by a block of another K, on the normal and the raised table, and chains of blocks of different K)
