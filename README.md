@@ -128,7 +128,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 158 rows (126 drawn, 22 chosen, 10 restored): 139 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
-| Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +168 (104,908 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
+| Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +168 (104,904 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +705, into mh_rrec +846, no failing endpoint; 1,357,004 cells, 155,025 flip-flops, 483 macros, 626,545 µm²; unbuffered reset +199 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
