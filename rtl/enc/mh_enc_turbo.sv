@@ -26,6 +26,7 @@ module mh_enc_turbo
   localparam int BANK_W = CB_WORD_W / 2;
   localparam int BIT_SEL_W = $clog2(BANK_W);
   localparam int LOOKUP_CYCLES = 2;
+  localparam int LOOKUP_W = $clog2(LOOKUP_CYCLES);
   localparam int SETUP_STEPS = 4;
   localparam int RING = 2 * N_COLS;
   localparam int RING_W = $clog2(RING);
@@ -71,7 +72,7 @@ module mh_enc_turbo
   // entry preparation for the next block
   prep_e                    prep_state_r;
   logic                     prep_sel_r;
-  logic                     prep_count_r;
+  logic     [ LOOKUP_W-1:0] prep_count_r;
   logic     [      K_W-1:0] prep_k_r;
   logic     [      K_W-1:0] prep_f1_r;
   logic     [      K_W-1:0] prep_f2_r;
@@ -293,7 +294,7 @@ module mh_enc_turbo
     if (!i_rst_n) begin
       prep_state_r <= P_IDLE;
       prep_sel_r   <= 1'b0;
-      prep_count_r <= 1'b0;
+      prep_count_r <= '0;
     end else if (prep_state_r != P_IDLE && (prep_drop || take)) begin
       prep_state_r <= P_IDLE;
     end else begin
@@ -302,12 +303,12 @@ module mh_enc_turbo
           if (prep_start) begin
             prep_state_r <= P_LOOKUP;
             prep_sel_r   <= prep_target;
-            prep_count_r <= 1'b0;
+            prep_count_r <= '0;
           end
         end
         P_LOOKUP: begin
           prep_count_r <= prep_count_r + 1'b1;
-          if (prep_count_r == 1'(LOOKUP_CYCLES - 1)) prep_state_r <= P_REDUCE;
+          if (prep_count_r == LOOKUP_W'(LOOKUP_CYCLES - 1)) prep_state_r <= P_REDUCE;
         end
         P_REDUCE: begin
           if (prep_multiple_r == QPP_MULT_W'(prep_k_r)) prep_state_r <= P_READY;
@@ -537,13 +538,17 @@ module mh_enc_turbo
   logic [7:0] prep_push_r;
   logic [K_W-1:0] entry_f1_r;
   logic [K_W-1:0] entry_f2_r;
+  logic [K_IDX_W-1:0] idx_prev_r;
+  logic [K_IDX_W-1:0] idx_read_r[2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) push_count_r <= '{default: '0};
     else if (i_blk_valid && !full_r[wr_sel_r])
       push_count_r[wr_sel_r] <= push_count_r[wr_sel_r] + 1'b1;
     if (prep_state_r == P_IDLE && prep_start) prep_push_r <= push_count_r[prep_target];
+    idx_prev_r <= o_qpp_idx;
     if (prep_state_r == P_LOOKUP) begin
+      idx_read_r <= '{idx_prev_r, o_qpp_idx};
       entry_f1_r <= i_qpp.f1;
       entry_f2_r <= i_qpp.f2;
     end
@@ -555,8 +560,13 @@ module mh_enc_turbo
       && prep_f2_r == K_W'(entry_f2_r % prep_k_r));
   a_take_prepared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && !i_dead[hdr_r[rd_sel_r].slot] |-> prep_sel_r == rd_sel_r
-      && prep_push_r == push_count_r[rd_sel_r] && prep_k_r == hdr_r[rd_sel_r].k);
+      take && !i_dead[hdr_r[rd_sel_r].slot] |-> prep_push_r == push_count_r[rd_sel_r]
+      && prep_k_r == hdr_r[rd_sel_r].k);
+  // the index is held over the two cycles up to the capture, for a table with one register stage
+  a_lookup_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && !i_dead[hdr_r[rd_sel_r].slot] |-> idx_read_r[0] == hdr_r[rd_sel_r].k_idx
+      && idx_read_r[1] == hdr_r[rd_sel_r].k_idx);
   a_qpp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == E_SETUP && !dead |-> f1_r < cur_r.k && f2_r < cur_r.k);

@@ -15,6 +15,8 @@ QM = {0: 2, 1: 4, 2: 6, 3: 8}
 IN_BASE = 0x10_0000_0000
 OUT_BASE = 0x20_0000_0000
 K_PERF = 6144
+# kill codes below this one count cycles of waiting in the encoder queue
+KILL_WAITED = -100
 ENTRY_LIMIT = 1 << 13
 
 # table entries raised by multiples of K for the jobs of the second phase, K: (reduced entry or
@@ -177,6 +179,13 @@ def main():
     for mode in (-1, -2):
         jobs.append(dict(kind=NORMAL, tb=6120 * 2 - 24, mod=3, m=100, rv=3))
         jobs.append(dict(kind=KILL, tb=400, mod=0, m=2, rv=0, kill_after=mode))
+        jobs.append(dict(kind=NORMAL, tb=800, mod=1, m=3, rv=2))
+
+    # kills once the killed block has waited 1 to 9 cycles in the encoder queue, while the entry
+    # of its K is looked up and reduced, and the block behind it lands in the freed buffer
+    for waited in (1, 2, 4, 6, 9):
+        jobs.append(dict(kind=NORMAL, tb=6120 * 2 - 24, mod=3, m=100, rv=3))
+        jobs.append(dict(kind=KILL, tb=400, mod=0, m=2, rv=0, kill_after=KILL_WAITED - waited))
         jobs.append(dict(kind=NORMAL, tb=800, mod=1, m=3, rv=2))
 
     # the same queue cases killed at fixed delays after the take, which need no probe and so run

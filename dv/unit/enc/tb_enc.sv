@@ -15,6 +15,8 @@ module tb_enc;
   localparam int STOP_SLACK = 3;
   localparam int KILL_AFTER_ERROR = 5;
   localparam int KILL_TIMED = 100;
+  // kill codes below this one count cycles of waiting in the encoder queue
+  localparam int KILL_WAITED = -100;
   localparam int LATE_ERROR = 1500;
   localparam int LATE_AFTER = 500;
   localparam int K_PERF = 6144;
@@ -652,8 +654,9 @@ module tb_enc;
   // a kill after a delay, while the job's block waits behind another job's block in the
   // encoder queue (-1) or the selection queue (-2), while a finished burst waits behind its
   // held aw (-3), in the cycle its reader is about to raise a request (-4), while the write
-  // response of its last burst is due (-5), just after its error response (-6), or while its
-  // block heads the encoder queue with no matrix buffer free (-7)
+  // response of its last burst is due (-5), just after its error response (-6), while its
+  // block heads the encoder queue with no matrix buffer free (-7), or once its block has waited
+  // d cycles behind another job's block in the encoder queue (KILL_WAITED - d)
   function automatic bit kill_due(input int n, input int s);
     case (j_kill_after[n])
       -5: begin
@@ -678,7 +681,15 @@ module tb_enc;
 `else
       -7, -4, -3, -2, -1: return cycle >= j_accept[n] + KILL_TIMED;
 `endif
-      default: return cycle >= j_accept[n] + j_kill_after[n];
+      default: begin
+        if (j_kill_after[n] < KILL_WAITED)
+`ifdef MH_TB_INTERNAL
+          return in_encoder_queue(s) && encoder_wait[s] == KILL_WAITED - j_kill_after[n];
+`else
+          return cycle >= j_accept[n] + KILL_TIMED;
+`endif
+        return cycle >= j_accept[n] + j_kill_after[n];
+      end
     endcase
   endfunction
 
@@ -696,6 +707,13 @@ module tb_enc;
         u_dut.u_select.hdr_r[!u_dut.u_select.rd_sel_r].slot == SLOT_W'(s) &&
         u_dut.u_select.state_r != 0 && u_dut.u_select.cur_r.slot != SLOT_W'(s);
   endfunction
+
+  // cycles each slot's block has waited in the encoder queue
+  int encoder_wait[N_JOB_SLOTS];
+
+  always_ff @(posedge i_clk)
+    for (int s = 0; s < N_JOB_SLOTS; s++)
+      encoder_wait[s] <= in_encoder_queue(s) ? encoder_wait[s] + 1 : 0;
 `endif
 
   // a kill at a fixed delay must find the block where its group places it
