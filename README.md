@@ -129,7 +129,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 158 rows (126 drawn, 22 chosen, 10 restored): 139 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
 | Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +168 (104,904 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
-| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +705, into mh_rrec +846, no failing endpoint; 1,357,004 cells, 155,025 flip-flops, 483 macros, 626,545 µm²; unbuffered reset +199 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
+| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +722, into mh_rrec +844, no failing endpoint; 1,357,000 cells, 155,068 flip-flops, 483 macros, 626,558 µm²; unbuffered reset +201 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
 | `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 59 minutes (3,559 s, 118 processor minutes) beside layouts: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
@@ -175,6 +175,10 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
   proportion to the cells and the core area (up to 19.8 GB here), so at most two routes run side
   by side, and with four to eight threads it took 19 minutes to 1 h 10 min for 15,000 to 63,000
   cells.
+- `syn/port_budgets.txt` was made from the netlists before design review C36. Made again from the
+  current ones, it would move the budgets of mh_enc and mh_regs by up to 268 ps and those of the
+  other units by up to 121 ps. It was kept, because its budgets still add up to the cycle at every boundary and
+  every layout, mh_enc's included, is signed off against it (synthesis notes, Constraints).
 - The logic of a unit between its laid-out sub-modules and the glue of mh_bdm are timed before
   placement only. A port budget is split from the worst path through its net, so a path from an
   input of a part to an output gets less than its share of the linked path when the worst path
@@ -192,7 +196,7 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
   reads `UNDERRUN`. The case does not check that bit, and the cause is not traced. Other seeds read
   `UNDERRUN` on both builds, and the start-up of that run is 83 cycles longer on the netlist.
 - Netlist runs leave out the checks of internal signals (`MH_TB_INTERNAL`), among them the fetch
-  checks of mh_harq, the drain order of mh_rrec, the throughput count and five kill points of
+  checks of mh_harq, the drain order of mh_rrec, the throughput count and the kill points inside
   mh_enc, the write queue check of mh_idft and the systematic-copy fault of mh_tdec. They run in
   Verilator at `-O0`, slowly, because Icarus Verilog 13 rejects the testbenches and `-O1` needs too
   much memory. mh_crc and mh_ctl differ from their RTL runs in cycle numbers, because their
