@@ -646,10 +646,10 @@ two bit banks. A QPP permutation of an even K has an odd ``f1`` and an even
 ``f2``, so ``pi(i)`` has the parity of ``i`` and the two interleaved reads of a
 cycle never meet in one bank. Each of the two lanes advances its address by
 ``pi(i+2) = pi(i) + g(i)`` and ``g(i+2) = g(i) + 8*f2 mod K`` with modular adds,
-seeded by modular doublings of ``f1`` and ``f2`` reduced modulo K. The entry of
-the next block to start is looked up and reduced while the current block runs,
-in eight cycles of one restoring subtraction of ``K << s`` each, and is dropped
-when its buffer empties or its slot is killed. The QPP entry is read two
+seeded by modular doublings of ``f1`` and ``f2`` reduced modulo K. While the
+current block runs, the QPP entry of the next block is looked up and reduced
+by restoring subtraction of ``K << s`` for s = 7 down to 0, one step a cycle.
+A prepared entry is dropped when its buffer empties or its slot is killed. The QPP entry is read two
 cycles after its index is set, so the table port may be combinational or have
 one register stage. The termination steps and their arrangement over the three
 streams follow the encoder trellis, and a block costs ``K/2 + 11`` cycles back

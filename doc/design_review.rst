@@ -352,9 +352,9 @@ The rows come from these reviews:
      - ``constraints.sdc`` gave every input and output 30% of the cycle, so the driving side of a boundary was allowed 70% before its output and the receiving side 70% after its input, and a register-to-register path across two parts laid out separately (the sub-modules of mh_tdec and mh_chest, the stages of mh_idft, and every pair of units) could take 140% of the cycle and pass both layouts, for example ``o_rd`` of ``mh_tdec_seq`` into the extrinsic read enable of ``mh_tdec_core``.
      - serious
      - Per-bit port budgets from the linked design (``make port-budgets``), with mh_tdec, mh_chest and mh_idft linked with their laid-out sub-modules kept and each stage of mh_idft with budgets of its own, which add up to the cycle at every boundary (synthesis notes, Constraints). A bit that carries no timed path in the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in the part, and a port that the table does not list gets half the cycle on each side.
-     - ``make synth UNIT=<unit>`` of every unit and of mh_chest_est, mh_chest_stream and mh_chest_store with the new budgets, and ``make pnr`` with ``pnr-report`` of the parts that the synthesis notes list (Layout). ``make synth`` of the reduced mh_rrec, mh_chest_store, mh_ingress and mh_idft and of the stages of mh_idft with them. The sub-modules of mh_tdec and the reduced builds of mh_fft, mh_ctl, mh_demap and mh_enc have not been timed with them before placement.
+     - ``make synth UNIT=<unit>`` of every unit and of mh_chest_est, mh_chest_stream and mh_chest_store with the new budgets, and ``make pnr`` with ``pnr-report`` of the parts that the synthesis notes list (Layout). ``make synth`` of the reduced mh_rrec, mh_chest_store, mh_ingress and mh_idft and of the stages of mh_idft with them. The sub-modules of mh_tdec and the reduced builds of mh_fft, mh_ctl and mh_demap have not been timed with them before placement.
    * - C36
      - Two encode jobs back to back, each 64QAM over 100 resource blocks with ``TB_SIZE`` 48,936, so eight K = 6,144 blocks of 10,800 selected bits. From done to done a block took 3,093 cycles against the encoder budget of 3,085 (architecture, Budgets), because the entry reduction of C33 ran in eight cycles between the lookup and the setup of every block and no other work of the block ran in them.
      - minor
      - ``mh_enc_turbo`` looks up and reduces the entry of the next block to start while the current block runs, and takes the head straight into its setup when that entry is ready. A prepared entry is dropped when its buffer empties or its slot is killed, because a block pushed behind a dropped one lands in the same buffer. A block costs ``K/2 + 11`` cycles, 3,083 at K = 6,144.
-     - ``make unit T=enc`` (the period from done to done of back-to-back K = 6,144 jobs at 10,800 and 28,800 selected bits, at most 3,085, through the ports; the block waiting behind the running one killed at fixed delays and replaced by a block of another K, on the normal and the raised table, and chains of blocks of different K)
+     - ``make unit T=enc`` (the period from done to done of back-to-back K = 6,144 jobs at 10,800 and 28,800 selected bits, at most 3,085, through the ports; the block waiting behind the running one killed at fixed delays and replaced by a block of another K, on the normal and the raised table, and chains of blocks of different K; a small block killed once it has waited 1, 2, 4, 6 and 9 cycles in the encoder queue, while its entry is looked up and reduced, with a block of another K taking the freed buffer); ``a_prep_reduced``, ``a_take_prepared`` and ``a_lookup_index`` of ``mh_enc_turbo`` throughout

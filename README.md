@@ -117,7 +117,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Decoder at 4 engines, K = 6,144, same conditions | none (the rating is for 16 engines) | 19,431, equal to the fixed-point model in all 50 compared blocks | `make unit T=tdec4` |
 | RTL BLER at 0.43 dB, 300 fixed-seed blocks, 16 engines | at most 15 % (45 blocks) | 12.3 % (37), equal to the fixed-point model in every block; float model 9.7 % (29) | `make bler-rtl` |
 | Float model, K = 6,144, rate 1/3, QPSK, eight iterations | | 14.0, 8.7 and 7.1 % at 0.40, 0.42 and 0.44 dB (1,000 blocks a point, seed 1), so 10 % at about 0.42 dB; the 0.43 dB of `make bler-rtl` comes from the fit (seeds 201 to 203) in the decoder performance notes, Operating point | `make bler-model` |
-| Encoder, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 cycles a block | 3,083 from done to done of back-to-back jobs and between block ends (the architecture's budget is 3,085) | `make unit T=enc` |
+| Encoder, K = 6,144 back to back, 10,800 and 28,800 selected bits | at most 6,144 cycles a block | 3,083 from done to done of back-to-back jobs and between block ends of the selection stage (the architecture's budget is 3,085) | `make unit T=enc` |
 | Full load, four carriers at 64QAM, M = 100, eight subframes | every job within 2 ms of its subframe's end, no queue growth | worst 193,273 cycles (0.484 ms) with early stop, 332,787 (0.833 ms) without; 12 job slots at every loaded boundary, other queues 0 | `make fullload` |
 | Recovery after an event that ends a job, from the event (parity, watchdog and cap from the unit's own flag) | at most 4,000 cycles | worst 1,067 (in-flight aborts of `random_14`); 767 for an abort during the HARQ write-back; parity 199, 65 and 12 (staging, decoder input, extrinsic); watchdog 31; output write error 16, and 16 to 792 with two or three code blocks; cap at most 162; late 28 to 669; RETX aborted after its first combined block 698 | `make top T=<case>` (the top-level cases of `make test`, and `T=random_14`) |
 | Output write error on the first of three bursts, K = 6,144, two code blocks | completion within 4,000 cycles | kill request 1 cycle after the error response, no burst issued from that cycle, slot free 40 cycles after the error (kill 37 cycles after the request) | `make unit T=crc` |
@@ -187,7 +187,7 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
   its reduced layout meets them by +18.0 ps (synthesis notes, Paths of the reduced builds). A port bit that carries no timed path in
   the linked design (a constant, a net that drives nothing, or the reset alone) is a false path in
   the part that owns it (synthesis notes, Constraints).
-- No top-level test runs on the whole netlist, because its 1.3 million cells would need about 23 GB
+- No top-level test runs on the whole netlist, because its 1.36 million cells would need about 23 GB
   in Verilator. The unit-test cases of design review C30 and those of C31 in mh_tdec have not run on netlists,
   and the netlist run of mh_idft differs from its RTL run in the cycles of one size step, because its
   testbench draws backpressure from the shared generator in several processes. The netlist runs of
