@@ -132,7 +132,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +722, into mh_rrec +844, no failing endpoint; 1,357,000 cells, 155,068 flip-flops, 483 macros, 626,558 µm²; unbuffered reset +201 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
-| `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 59 minutes (3,559 s, 118 processor minutes) beside layouts: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
+| `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 60 minutes (3,620 s, 120 processor minutes) beside a layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 19 minutes (1,137 s, 99 processor minutes) beside one layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
@@ -287,8 +287,8 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
 - The encoder selects about 11.6 bits a cycle, so a K = 6,144 block of more than about 70,000 bits
   takes over 6,144 cycles (worked out, not measured). No legal job has E_r equal to the circular
   buffer, so that case is untested.
-- On two cores beside layouts `.ci/run` took 59 minutes, within the 75 allowed but well above the half hour aimed
-  at. Its test step (`make coverage`, 59 minutes) takes nearly all of it, and the other steps run
+- On two cores beside a layout `.ci/run` took 60 minutes, within the 75 allowed but well above the half hour aimed
+  at. Its test step (`make coverage`, 60 minutes) takes nearly all of it, and the other steps run
   beside it. `make bler-rtl`, `make fullload` and `make toff-sweep` stay outside CI for their run
   time.
 - `make mutants` prints beside a caught row the first line of its test log that mentions a
