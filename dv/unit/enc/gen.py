@@ -103,6 +103,15 @@ def near_buffer_cases():
     return below, above
 
 
+def add_groups(jobs, groups, phase, **extra):
+    """Jobs of groups that each start from an idle unit, numbered from 1."""
+    for group, entries in enumerate(groups, start=1):
+        for tb, mod, m, rv, kill_after, queue in entries:
+            jobs.append(dict(kind=KILL if kill_after else NORMAL, tb=tb, mod=mod, m=m, rv=rv,
+                             kill_after=kill_after, queue=queue, phase=phase, group=group,
+                             **extra))
+
+
 def raised_table():
     table = {k: tuple(tables.qpp_params(k)) for k in tables.block_sizes()}
     for k, (reduced, f1_multiple, f2_multiple) in RAISED.items():
@@ -244,21 +253,14 @@ def main():
         [(6120, 2, 12, 1, 0, ANYWHERE), (232, 0, 4, 2, 0, ANYWHERE), (16, 0, 1, 3, 0, ANYWHERE),
          (1000, 1, 10, 0, 0, ANYWHERE)],
     ]
-    for group, entries in enumerate(raised_groups, start=1):
-        for tb, mod, m, rv, kill_after, queue in entries:
-            jobs.append(dict(kind=KILL if kill_after else NORMAL, tb=tb, mod=mod, m=m, rv=rv,
-                             kill_after=kill_after, queue=queue, table=table, phase=RAISED_TABLE,
-                             group=group))
+    add_groups(jobs, raised_groups, RAISED_TABLE, table=table)
 
     # third phase, the period from the done of a K = 6144 job to the done of the next one alike,
     # at 10,800 and at 28,800 selected bits a block, then the groups on the normal table
     for tb, mod, rv in ((6120 * 8 - 24, 2, 0), (6120 * 4 - 24, 3, 2)):
         for _ in range(2):
             jobs.append(dict(kind=PERF, tb=tb, mod=mod, m=100, rv=rv, phase=STEADY, align=True))
-    for group, entries in enumerate(groups, start=1):
-        for tb, mod, m, rv, kill_after, queue in entries:
-            jobs.append(dict(kind=KILL if kill_after else NORMAL, tb=tb, mod=mod, m=m, rv=rv,
-                             kill_after=kill_after, queue=queue, phase=STEADY, group=group))
+    add_groups(jobs, groups, STEADY)
 
     in_bytes = bytearray()
     exp_bytes = bytearray()
