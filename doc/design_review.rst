@@ -356,5 +356,5 @@ The rows come from these reviews:
    * - C36
      - Two encode jobs back to back, each 64QAM over 100 resource blocks with ``TB_SIZE`` 48,936, so eight K = 6,144 blocks of 10,800 selected bits. From done to done a block took 3,093 cycles against the encoder budget of 3,085 (architecture, Budgets), because the entry reduction of C33 ran in eight cycles between the lookup and the setup of every block and no other work of the block ran in them.
      - minor
-     - ``mh_enc_turbo`` looks up and reduces the entry of the next block to start while the current block runs, and takes the head straight into its setup when that entry is ready. A prepared entry is dropped when its buffer empties or its slot is killed, because a block pushed behind a dropped one lands in the same buffer. A block costs ``K/2 + 11`` cycles, 3,083 at K = 6,144.
+     - ``mh_enc_turbo`` looks up and reduces the entry of the next block to start while the current block runs, and takes the head straight into its setup when that entry is ready. A prepared entry is dropped when its buffer empties or its slot is killed, because a block pushed behind a dropped one lands in the same buffer. A block costs ``K/2 + 11`` cycles, 3,083 at K = 6,144. The reduced layout of mh_enc on this RTL misses setup at WC on ``i_qpp`` (synthesis notes, Layout).
      - ``make unit T=enc`` (the period from done to done of back-to-back K = 6,144 jobs at 10,800 and 28,800 selected bits, at most 3,085, through the ports; the block waiting behind the running one killed at fixed delays and replaced by a block of another K, on the normal and the raised table, and chains of blocks of different K; a small block killed once it has waited 1, 2, 4, 6 and 9 cycles in the encoder queue, while its entry is looked up and reduced, with a block of another K taking the freed buffer); ``a_prep_reduced``, ``a_take_prepared`` and ``a_lookup_index`` of ``mh_enc_turbo`` throughout
