@@ -143,9 +143,11 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 export SKIP_LAST_GASP = 1
 # Hold is repaired with a margin, because routing can take back what the repair at clock tree
 # synthesis left at the fast corner, on paths from a flip-flop into a macro's data input. At 25 ps
-# the route of stage 2 of mh_idft ended 2.3 ps short at BC on such a path, so it takes 50.
+# the routes of stage 2 of mh_idft and of the reduced mh_enc ended 2.3 and 23.1 ps short at BC
+# on such paths, so both take 50.
 export HOLD_SLACK_MARGIN = $(or $(MH_HOLD_MARGIN_$(UNIT)$(if $(STAGE),_$(STAGE))),25)
 MH_HOLD_MARGIN_mh_idft_stage_2 = 50
+MH_HOLD_MARGIN_mh_enc = 50
 # A setup margin for the repair is set per unit only where a layout asks for one
 # (MH_SETUP_MARGIN_<unit> on the make command line, as in the second layout of mh_enc).
 ifneq ($(MH_SETUP_MARGIN_$(UNIT)),)

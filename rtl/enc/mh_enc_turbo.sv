@@ -25,7 +25,7 @@ module mh_enc_turbo
   localparam int N_BUFS = 2;
   localparam int BANK_W = CB_WORD_W / 2;
   localparam int BIT_SEL_W = $clog2(BANK_W);
-  localparam int LOOKUP_CYCLES = 2;
+  localparam int LOOKUP_CYCLES = 3;
   localparam int LOOKUP_W = $clog2(LOOKUP_CYCLES);
   localparam int SETUP_STEPS = 4;
   localparam int RING = 2 * N_COLS;
@@ -76,6 +76,7 @@ module mh_enc_turbo
   logic     [      K_W-1:0] prep_k_r;
   logic     [      K_W-1:0] prep_f1_r;
   logic     [      K_W-1:0] prep_f2_r;
+  qpp_t                     qpp_q_r;
   logic                     prep_target;
   logic                     prep_start;
   logic                     prep_drop;
@@ -318,13 +319,16 @@ module mh_enc_turbo
     end
   end
 
+  // the entry is registered at the port, because the table's path arrives late in the cycle
+  always_ff @(posedge i_clk) qpp_q_r <= i_qpp;
+
   // restoring reduction, multiple K << 7 down to K
   always_ff @(posedge i_clk) begin
     case (prep_state_r)
       P_IDLE:  prep_k_r <= hdr_r[prep_target].k;
       P_LOOKUP: begin
-        prep_f1_r <= i_qpp.f1;
-        prep_f2_r <= i_qpp.f2;
+        prep_f1_r <= qpp_q_r.f1;
+        prep_f2_r <= qpp_q_r.f2;
         prep_multiple_r <= QPP_MULT_W'(prep_k_r) << (QPP_REDUCE_STEPS - 1);
       end
       P_REDUCE: begin
@@ -538,7 +542,7 @@ module mh_enc_turbo
   logic [7:0] prep_push_r;
   logic [K_W-1:0] entry_f1_r;
   logic [K_W-1:0] entry_f2_r;
-  logic [K_IDX_W-1:0] idx_prev_r;
+  logic [K_IDX_W-1:0] idx_prev_r[2];
   logic [K_IDX_W-1:0] idx_read_r[2];
 
   always_ff @(posedge i_clk) begin
@@ -546,11 +550,11 @@ module mh_enc_turbo
     else if (i_blk_valid && !full_r[wr_sel_r])
       push_count_r[wr_sel_r] <= push_count_r[wr_sel_r] + 1'b1;
     if (prep_state_r == P_IDLE && prep_start) prep_push_r <= push_count_r[prep_target];
-    idx_prev_r <= o_qpp_idx;
+    idx_prev_r <= '{idx_prev_r[1], o_qpp_idx};
     if (prep_state_r == P_LOOKUP) begin
-      idx_read_r <= '{idx_prev_r, o_qpp_idx};
-      entry_f1_r <= i_qpp.f1;
-      entry_f2_r <= i_qpp.f2;
+      idx_read_r <= idx_prev_r;
+      entry_f1_r <= qpp_q_r.f1;
+      entry_f2_r <= qpp_q_r.f2;
     end
   end
 
@@ -562,7 +566,7 @@ module mh_enc_turbo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && !i_dead[hdr_r[rd_sel_r].slot] |-> prep_push_r == push_count_r[rd_sel_r]
       && prep_k_r == hdr_r[rd_sel_r].k);
-  // the index is held over the two cycles up to the capture, for a table with one register stage
+  // the index is held over the two cycles before the capture, for a table with one register stage
   a_lookup_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && !i_dead[hdr_r[rd_sel_r].slot] |-> idx_read_r[0] == hdr_r[rd_sel_r].k_idx
