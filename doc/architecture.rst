@@ -649,9 +649,9 @@ cycle never meet in one bank. Each of the two lanes advances its address by
 seeded by modular doublings of ``f1`` and ``f2`` reduced modulo K. While the
 current block runs, the QPP entry of the next block is looked up and reduced
 by restoring subtraction of ``K << s`` for s = 7 down to 0, one step a cycle.
-A prepared entry is dropped when its buffer empties or its slot is killed. The QPP entry is read two
-cycles after its index is set, so the table port may be combinational or have
-one register stage. The termination steps and their arrangement over the three
+A prepared entry is dropped when its buffer empties or its slot is killed. The
+entry is registered at the port and taken three cycles after its index is set,
+so the table port may be combinational or have one register stage. The termination steps and their arrangement over the three
 streams follow the encoder trellis, and a block costs ``K/2 + 11`` cycles back
 to back.
 
