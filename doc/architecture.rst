@@ -651,9 +651,9 @@ current block runs, the QPP entry of the next block is looked up and reduced
 by restoring subtraction of ``K << s`` for s = 7 down to 0, one step a cycle.
 A prepared entry is dropped when its buffer empties or its slot is killed. The
 entry is registered at the port and taken three cycles after its index is set,
-so the table port may be combinational or have one register stage. The termination steps and their arrangement over the three
-streams follow the encoder trellis, and a block costs ``K/2 + 11`` cycles back
-to back.
+so the table port may be combinational or have one register stage. The
+termination steps and their arrangement over the three streams follow the
+encoder trellis, and a block costs ``K/2 + 11`` cycles back to back.
 
 The three streams are written into the interleaver matrix row by row, with
 ``d2`` stored one position earlier so that the three bits of one matrix

@@ -148,8 +148,3 @@ export SKIP_LAST_GASP = 1
 export HOLD_SLACK_MARGIN = $(or $(MH_HOLD_MARGIN_$(UNIT)$(if $(STAGE),_$(STAGE))),25)
 MH_HOLD_MARGIN_mh_idft_stage_2 = 50
 MH_HOLD_MARGIN_mh_enc = 50
-# A setup margin for the repair is set per unit only where a layout asks for one
-# (MH_SETUP_MARGIN_<unit> on the make command line, as in the second layout of mh_enc).
-ifneq ($(MH_SETUP_MARGIN_$(UNIT)),)
-export SETUP_SLACK_MARGIN = $(MH_SETUP_MARGIN_$(UNIT))
-endif

@@ -93,7 +93,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make synth UNIT=<module>` | unit synthesis and slow-corner timing (`MH_REDUCED=1` for the layout's reduction; `make -f syn/synth.mk synth-netlist`, `synth-libs` or `synth-timing` runs one step); flat `mh_bdm` without `UNIT`, which does not finish | 2 minutes (`mh_bus`) to 18 (`mh_idft`, `mh_tdec`) | `FLOW_HOME` |
 | `make synth-whole` | the glue of `mh_bdm` (`synth-glue`) linked with the unit netlists and timed | 11 to 25 minutes and up to 4.8 GB in OpenSTA, after the unit syntheses | `FLOW_HOME` |
 | `make port-budgets` | the per-bit port budgets of every laid-out part from the linked design (`syn/port_budgets.txt`), with mh_tdec and mh_chest synthesized with their sub-modules kept | 4 minutes and 4.5 GB in OpenSTA after the unit syntheses | `FLOW_HOME` |
-| `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | 19 minutes to 1 h 51 min and up to 19.8 GB with four to eight threads (`NUM_CORES`) | `FLOW_HOME` |
+| `make pnr UNIT=<module>` | the stock flow to the routed design, reduced where `syn/config.mk` says, then both corners | 19 minutes to 2 h 20 min and up to 19.8 GB with four to eight threads (`NUM_CORES`) | `FLOW_HOME` |
 | `make -f syn/pnr.mk pnr-report` or `pnr-clean`, `make -f syn/synth.mk synth-clean` (with `UNIT=`) | the layout summary again, or removal of a work folder | not timed | `FLOW_HOME` |
 | `make gls UNIT=<module>` | the unit test on the netlist in Verilator, then `make gls-reset`, the reset check from unknown state in Icarus | build 2 to 87 minutes (mh_idft and mh_tdec the longest), reset check 1 s to 5.4 minutes | `FLOW_HOME`, Icarus Verilog |
 | `make gls-top UNIT=<module> T=<test>` | one case with the unit's netlist in place of its RTL (`gls-top-build`, `gls-top-run`) | build up to an hour and 6.5 GB | `FLOW_HOME` |
@@ -128,7 +128,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (126 drawn, 23 chosen, 10 restored): 140 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
-| Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +168 (104,904 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
+| Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +169 (105,088 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +722, into mh_rrec +844, no failing endpoint; 1,357,000 cells, 155,068 flip-flops, 483 macros, 626,558 µm²; unbuffered reset +201 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
@@ -155,36 +155,31 @@ either corner (synthesis notes, Layout).
 | mh_fft | reduced (synthesis notes, Reduced builds and sub-modules) | met, +346.8 and +13.6 ps, 33,411 cells, 17 macros |
 | mh_demap | reduced (synthesis notes, Reduced builds and sub-modules) | met, +122.1 and +25.2 ps, 33,585 cells |
 | mh_ctl | reduced (synthesis notes, Reduced builds and sub-modules) | met, +134.7 and +17.9 ps, 44,093 cells, 7 macros |
-| mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | missed, -13.6 ps setup at WC from `i_qpp` and -23.1 ps hold at BC into a selection macro, 53,360 cells, 28 macros; with hold and setup margins of 50 and 20 ps hold met (+14.7 ps) and setup -81.9 ps |
+| mh_enc | reduced (synthesis notes, Reduced builds and sub-modules) | met, +75.6 and +37.6 ps, 54,224 cells, 28 macros |
 | mh_idft | reduced, and its six stages one by one, buffer banks at 128 words (synthesis notes, Reduced builds and sub-modules) | reduced mh_idft met, +18.6 and +18.4 ps, 39,022 cells, 14 macros; stage 0 met, +18.0 and +7.2 ps, 39,296 cells; stage 1 met, +114.8 and +12.4 ps, 46,163 cells; stage 2 met, +51.1 and +15.7 ps, 63,211 cells; stage 3 met, +109.4 and +24.7 ps, 59,858 cells; stage 4 met, +109.3 and +19.5 ps, 59,617 cells; stage 5 met, +120.0 and +4.1 ps, 42,789 cells |
 
 ## Known issues
 
-Release 1.0 is not claimed, because the whole design is timed before placement only, the units
-are laid out by parts and the layout of mh_enc misses timing. One unit test, `idft_empty`, is listed in `dv/known_failures.txt` (see below).
+Release 1.0 is not claimed, because the whole design is timed before placement only and the units
+are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failures.txt` (see below).
 
 - The whole design is timed before placement only, because a flat synthesis of `mh_bdm` does not
   finish.
 - Every unit is laid out by parts, the large ones at reduced sizes or by sub-module (table above),
-  and every part but mh_enc is met against the port budgets of `syn/port_budgets.txt`, mh_idft stage 5 by
+  and every part is met against the port budgets of `syn/port_budgets.txt`, mh_idft stage 5 by
   +4.1 ps hold at BC and mh_chest_stream by +21.5 ps setup at WC (at least +15.5 ps against the
   current table) the closest. Six of the parts were placed and routed with an earlier table, and
   mh_demap, mh_chest_stream and the parts whose budgets moved by 1 ps or less when the table gained
   the lines of the mh_idft stages are signed off by a bound, not a new run (synthesis notes, Layout). Stage 2 of mh_idft met hold only with a margin of 50 ps, at 25 ps it
-  ended 2.3 ps short at BC on one path into a buffer macro. Detailed routing holds memory in
+  ended 2.3 ps short at BC on one path into a buffer macro, and mh_enc is laid out with the same
+  margin. Detailed routing holds memory in
   proportion to the cells and the core area (up to 19.8 GB here), so at most two routes run side
-  by side, and with four to eight threads it took 19 minutes to 1 h 51 min for 15,000 to 63,000
+  by side, and with four to eight threads it took 19 minutes to 2 h 20 min for 15,000 to 63,000
   cells.
 - `syn/port_budgets.txt` was made from the netlists before design review C36. `make port-budgets`
   on the current netlists would move the budgets of mh_enc and mh_regs by up to 268 ps and those of
   the other units by up to 121 ps. It was kept, because its budgets still add up to the cycle at
   every boundary and every other layout is signed off against it (synthesis notes, Constraints).
-- The reduced layout of mh_enc misses timing. In two attempts (`make pnr UNIT=mh_enc`) the best
-  setup figure is -13.6 ps at WC, on `i_qpp` into the prepared QPP entry, with hold -23.1 ps at BC
-  on two paths into a selection macro. With a hold margin of 50 ps and a setup margin of 20 ps hold
-  is met (+14.7 ps), but the extra hold buffers on `i_qpp` take setup to -81.9 ps. The committed
-  port budgets leave `i_qpp` about 350 ps inside the unit. The table written from the current
-  netlists gives it about 90 ps more, which was not laid out (synthesis notes, Layout).
 - The logic of a unit between its laid-out sub-modules and the glue of mh_bdm are timed before
   placement only. A port budget is split from the worst path through its net, so a path from an
   input of a part to an output gets less than its share of the linked path when the worst path
