@@ -129,7 +129,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (126 drawn, 23 chosen, 10 restored): 140 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
 | Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +169 (105,088 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
-| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +722, into mh_rrec +844, no failing endpoint; 1,357,000 cells, 155,068 flip-flops, 483 macros, 626,558 µm²; unbuffered reset +201 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
+| Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +655, into mh_rrec +843, no failing endpoint; 1,357,184 cells, 155,095 flip-flops, 483 macros, 626,579 µm²; unbuffered reset +207 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
 | `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 60 minutes (3,620 s, 120 processor minutes) beside a layout: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 139 caught and 19 proved | `.ci/run` |
@@ -177,9 +177,10 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
   by side, and with four to eight threads it took 19 minutes to 2 h 20 min for 15,000 to 63,000
   cells.
 - `syn/port_budgets.txt` was made from the netlists before design review C36. `make port-budgets`
-  on the current netlists would move the budgets of mh_enc and mh_regs by up to 268 ps and those of
-  the other units by up to 121 ps. It was kept, because its budgets still add up to the cycle at
-  every boundary and every other layout is signed off against it (synthesis notes, Constraints).
+  on the current netlists would move the budgets of mh_enc and mh_regs by up to 181 ps, giving
+  mh_regs more of the QPP lookup between them and mh_enc less, and those of the other parts by up
+  to 133 ps. It was kept, because its budgets still add up to the cycle at every boundary and every
+  layout is signed off against it (synthesis notes, Constraints).
 - The logic of a unit between its laid-out sub-modules and the glue of mh_bdm are timed before
   placement only. A port budget is split from the worst path through its net, so a path from an
   input of a part to an output gets less than its share of the linked path when the worst path
