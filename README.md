@@ -181,6 +181,11 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
   mh_regs more of the QPP lookup between them and mh_enc less, and those of the other parts by up
   to 133 ps. It was kept, because its budgets still add up to the cycle at every boundary and every
   layout is signed off against it (synthesis notes, Constraints).
+- No assertion of mh_enc_turbo ties the captured QPP entry to the table. A copy that loads the
+  port register only while the preparation is idle, and so takes the previous block's entry, is
+  caught by the unit test through `a_pi_range`, not by the lookup assertions. mh_tdec_setup loads
+  its entry from `i_qpp` into the registers that its reduction writes, as mh_enc did before design
+  review C37; its budget leaves about 490 ps after the port and its layout meets it by +311.5 ps.
 - The logic of a unit between its laid-out sub-modules and the glue of mh_bdm are timed before
   placement only. A port budget is split from the worst path through its net, so a path from an
   input of a part to an output gets less than its share of the linked path when the worst path
