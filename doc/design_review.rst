@@ -360,7 +360,7 @@ The rows come from these reviews:
      - ``mh_enc_turbo`` looks up and reduces the entry of the next block to start while the current block runs, and takes the head straight into its setup when that entry is ready. A prepared entry is dropped when its buffer empties or its slot is killed, because a block pushed behind a dropped one lands in the same buffer. A block costs ``K/2 + 11`` cycles, 3,083 at K = 6,144. The reduced layout of mh_enc on this RTL missed setup at WC on ``i_qpp``, until C37.
      - ``make unit T=enc`` (the period from done to done of back-to-back K = 6,144 jobs at 10,800 and 28,800 selected bits, at most 3,085, through the ports; the block waiting behind the running one killed at fixed delays and replaced by a block of another K, on the normal and the raised table, and chains of blocks of different K; a small block killed once it has waited 1, 2, 4, 6 and 9 cycles in the encoder queue, while its entry is looked up and reduced, with a block of another K taking the freed buffer); ``a_prep_reduced``, ``a_take_prepared`` and ``a_lookup_index`` of ``mh_enc_turbo`` throughout
    * - C37
-     - The reduced layout of mh_enc on the RTL of C36 missed setup at WC by 13.6 ps, on the path from ``i_qpp`` into the prepared entry (``prep_f2_r``), which the preparation loaded from the port and from its reduction step. The port budgets leave about 350 ps of the cycle after ``i_qpp``. Two paths from the turbo encoder's row ring into the data input of a selection macro also ended 23.1 ps short of hold at BC, and with a hold margin of 50 ps the hold buffers on ``i_qpp`` took setup to -81.9 ps.
+     - The reduced layout of mh_enc on the RTL of C36 missed setup at WC by 13.6 ps, on the path from ``i_qpp`` into the prepared entry (``prep_f2_r``), which the preparation loaded from the port and from its reduction step. The port budgets leave about 350 ps of the cycle after ``i_qpp``. Two paths from the turbo encoder's row ring into the data input of a selection macro also ended 23.1 ps short of hold at BC, and with a hold margin of 50 ps and a setup margin of 20 ps the hold buffers on ``i_qpp`` took setup to -81.9 ps.
      - serious
      - ``mh_enc_turbo`` registers the entry at the port (``qpp_q_r``) and takes it in the third lookup cycle, so the paths from ``i_qpp`` end at a flip-flop with no logic before it. The index is held over the two cycles before the capture, so the table may still have one register stage. The lookup runs while the current block runs, so a block still costs ``K/2 + 11`` cycles. The reduced mh_enc is laid out with a hold margin of 50 ps (synthesis notes, Flow settings).
      - ``make pnr UNIT=mh_enc`` (met, +75.6 ps setup at WC and +37.6 ps hold at BC, the paths from ``i_qpp`` at +108.3 and +68.5 ps on its final database); ``make unit T=enc`` (the period at most 3,085 through the ports, 3,083) and ``make gls UNIT=mh_enc``; ``a_lookup_index`` of ``mh_enc_turbo`` and mutant row 173, a copy with the two-cycle lookup, which the unit test catches

@@ -566,7 +566,7 @@ module mh_enc_turbo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && !i_dead[hdr_r[rd_sel_r].slot] |-> prep_push_r == push_count_r[rd_sel_r]
       && prep_k_r == hdr_r[rd_sel_r].k);
-  // the index is held two cycles before the capture, so the table may have one register stage
+  // the index is held over the two cycles before the capture, so the table may have a register stage
   a_lookup_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && !i_dead[hdr_r[rd_sel_r].slot] |-> idx_read_r[0] == hdr_r[rd_sel_r].k_idx
