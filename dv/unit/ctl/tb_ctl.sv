@@ -1353,6 +1353,7 @@ module tb_ctl;
     test_rate_limit();
     test_bad_before_admission();
     test_kill_64();
+    test_reject_credits();
     test_results_and_flags();
     test_kill_at_dispatch();
     test_evicted_subframe();
@@ -1916,6 +1917,111 @@ module tb_ctl;
     subframe_ready(0, 71);
     wait_completed(65, 5000);
     mem_latency = 20;
+  endtask
+
+  // one rejected descriptor of each kind: field checks, segmentation and rate rule, a refused
+  // acquire on the holder's process, a failed read
+  task automatic post_rejected(input int kind, input int proc, input int holder,
+                               input logic holder_owned);
+    logic [31:0] d;
+    logic [12:0] mask;
+    d = far_deadline();
+    case (kind)
+      0: post(make_desc(0, 0, 0, 0, proc, 7, 0, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+      1: post(make_desc(1, 0, 0, 0, proc, 7, 0, 7, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+      2: post(make_desc(1, 0, 0, 0, proc, 7, 91, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
+      3: post(make_desc(1, 0, 0, 0, proc, 7, 0, 10, 5, 12, 1000, d, 40'h1000), ST_ILLEGAL);
+      4: post(make_desc(1, 0, 0, 0, proc, 7, 0, 10, 5, 3, 1004, d, 40'h1000), ST_ILLEGAL);
+      5: post(make_desc(1, 0, 2, 0, proc, 7, 0, 100, 5, 3, 216000, d, 40'h1000), ST_ILLEGAL);
+      6: post(make_desc(1, 0, 2, 0, proc, 7, 0, 100, 5, 3, 16, d, 40'h1000), ST_ILLEGAL);
+      7: begin
+        // While the holder waits, its own descriptor is posted again, because the holder's
+        // dispatch is checked against the last descriptor posted for its process.
+        if (holder_owned) post(good(holder, 0, 130, d), ST_PROCESS_BUSY);
+        else post(make_desc(1, 0, 0, 0, holder, 7, 0, 10, 5, 3, 2000, d, 40'h1000), ST_ILLEGAL);
+      end
+      default: begin
+        mask = 13'((1 << desc_size) - 1);
+        read_error[(DESC_BASE+40'({27'd0, desc_prod&mask}<<5))>>5] = 1;
+        post(good(proc, 0, 7, d), ST_DESC_ERROR);
+      end
+    endcase
+  endtask
+
+  // 100 rejected descriptors in one run, one at a time and back to back, then 64 waiting jobs
+  // that take every slot while a 65th waits in the ring
+  task automatic test_reject_credits();
+    localparam int HOLDER = 1950;
+    int refused;
+    int done;
+    int admits_before;
+    int acquires_before;
+    logic [12:0] cons_mask;
+    logic [12:0] want_cons;
+    $display("[%0d] slot credits after rejections", cycle);
+    reset_dut(7, 7);
+    cons_mask = 13'((2 << desc_size) - 1);
+    refused = 0;
+
+    // one at a time, with a waiting job holding a slot and its process
+    post(good(HOLDER, 0, 130, far_deadline()), ST_OK);
+    for (int j = 0; j < 50; j++) begin
+      post_rejected(j % 9, 1000 + j, HOLDER, 1'b1);
+      if (j % 9 == 7) refused++;
+      wait_completed(j + 1, 3000);
+      if (completed != j + 1) return;
+    end
+    if (slots_used != 7'd1) fail($sformatf("slots in use %0d want 1", slots_used));
+    subframe_ready(0, 130);
+    wait_completed(51, 5000);
+    if (completed != 51) return;
+
+    // back to back
+    for (int j = 0; j < 50; j++) begin
+      post_rejected(j % 9, 1050 + j, HOLDER, 1'b0);
+      if (j % 9 == 7) refused++;
+    end
+    wait_completed(101, 20000);
+    if (completed != 101) return;
+    repeat (20) @(posedge i_clk);
+    if (!idle || slots_used != 0) fail("rejected descriptor kept a slot");
+    if (desc_cons != 13'(101)) fail($sformatf("DESC_CONS %0d want 101", desc_cons));
+    if (acquires != 1 + refused || releases != 1) begin
+      fail($sformatf(
+           "acquires %0d releases %0d want %0d and 1", acquires, releases, 1 + refused));
+    end
+
+    // 64 waiting jobs fill the slots, the 65th is not fetched
+    done = completed;
+    admits_before = admits;
+    acquires_before = acquires;
+    want_cons = 13'((posted + 64) & int'(cons_mask));
+    for (int j = 0; j < 65; j++) post(good(1100 + j, 1, 131, far_deadline()), ST_OK);
+    for (int t = 0; t < 20000 && admits - admits_before < 64; t++) @(posedge i_clk);
+    repeat (500) @(posedge i_clk);
+    if (admits - admits_before != 64) begin
+      fail($sformatf("%0d of 64 waiting jobs admitted", admits - admits_before));
+    end
+    if (acquires - acquires_before != 64) begin
+      fail($sformatf("%0d acquires for 64 waiting jobs", acquires - acquires_before));
+    end
+    if (slots_used != 7'd64) fail($sformatf("slots in use %0d want 64", slots_used));
+    if (desc_cons != want_cons) begin
+      fail($sformatf("DESC_CONS %0d want %0d with every slot held", desc_cons, want_cons));
+    end
+    if (completed != done) fail("waiting job completed before its subframe was ready");
+
+    subframe_ready(1, 131);
+    wait_completed(posted, 20000);
+    repeat (20) @(posedge i_clk);
+    if (!idle || slots_used != 0) fail("slots left occupied");
+    if (desc_cons != 13'(posted & int'(cons_mask))) fail("descriptors left in the ring");
+    if (acquires != 66 + refused || releases != 66) begin
+      fail($sformatf(
+           "acquires %0d releases %0d want %0d and 66", acquires, releases, 66 + refused));
+    end
+    if (fe_order.size() != 66) fail($sformatf("%0d jobs dispatched want 66", fe_order.size()));
+    if (fe_order != be_order) fail("front-end and back-end job orders differ");
   endtask
 
   // completion status and flags from the result, the acquire answer and the harq flags
