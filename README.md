@@ -54,7 +54,7 @@ reference model and decoder performance notes in `dv/`. Software uses `sw/mh_bdm
   models behave like their macros.
 - **Verification.** 21 unit tests and 73 top-level cases, the latter written by the reference model
   (`dv/model/mkcase.py`) and run against a memory with 120 cycles of latency, random traffic on fixed
-  seeds among them, with proofs, protocol models, 159 mutants and gate-level runs on 14 netlists.
+  seeds among them, with proofs, protocol models, 160 mutants and gate-level runs on 14 netlists.
 
 ## Running
 
@@ -126,7 +126,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Master port, longest wait under saturation, random backpressure and a reset | | 3 grants | `make unit T=bus` |
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
-| Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 159 rows (126 drawn, 23 chosen, 10 restored): 140 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
+| Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 160 rows (126 drawn, 24 chosen, 10 restored): 141 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
 | Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
 | Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +169 (105,088 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +655, into mh_rrec +843, no failing endpoint; 1,357,184 cells, 155,095 flip-flops, 483 macros, 626,579 µm²; unbuffered reset +207 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
