@@ -612,6 +612,42 @@ def decode_job(builder, carrier=0, stream_index=1, tb_size=8, num_rb=1, rb_start
     return builder.post(desc, after_cpl, after_sf, stream_index)
 
 
+# one field change per ILLEGAL rule of the default build, from a legal two-RB job
+ILLEGAL_LEGAL = dict(tb_size=64, num_rb=2, rb_start=10, root=3, seed_idx=0)
+
+
+def illegal_rules(config):
+    return [
+        ("opcode", dict(opcode=0)),
+        ("opcode", dict(opcode=5)),
+        ("carrier disabled", dict(carrier=3)),
+        ("allocation", dict(num_rb=7)),
+        ("allocation", dict(num_rb=0)),
+        ("allocation", dict(num_rb=101)),
+        ("allocation", dict(rb_start=96, num_rb=5)),
+        ("reference signal", dict(zc_root=0)),
+        ("reference signal", dict(zc_root=23)),
+        ("reference signal", dict(n_cs=12)),
+        ("tb size", dict(tb_size=0)),
+        ("tb size", dict(tb_size=68)),
+        ("too many code blocks", dict(tb_size=200000, num_rb=100, rb_start=0)),
+        ("repetition", dict(tb_size=16, num_rb=15, rb_start=0)),
+        ("alignment", dict(out_addr=OUT_BASE + 0x10)),
+        ("harq region", dict(tb_size=30000, num_rb=100, rb_start=0)),
+        ("harq region", dict(harq_proc=config.harq_size // config.harq_stride)),
+    ]
+
+
+def illegal_descriptor(fields, proc):
+    values = dict(ILLEGAL_LEGAL)
+    values.update(fields)
+    return rx.Descriptor(opcode=values.pop("opcode", rx.OP_DECODE),
+                         carrier=values.pop("carrier", 0),
+                         harq_proc=values.pop("harq_proc", proc),
+                         zc_root=values.pop("zc_root", values.pop("root")),
+                         out_addr=values.pop("out_addr", 0), **values)
+
+
 # cases
 
 def case_qpsk_k40(seed):
@@ -679,38 +715,11 @@ def case_illegal(seed):
     b.render()
     b.admit(owner)
 
-    legal = dict(tb_size=64, num_rb=2, rb_start=10, root=3, seed_idx=0)
-    kinds = [
-        ("opcode", dict(opcode=0)),
-        ("opcode", dict(opcode=5)),
-        ("carrier disabled", dict(carrier=3)),
-        ("allocation", dict(num_rb=7)),
-        ("allocation", dict(num_rb=0)),
-        ("allocation", dict(num_rb=101)),
-        ("allocation", dict(rb_start=96, num_rb=5)),
-        ("reference signal", dict(zc_root=0)),
-        ("reference signal", dict(zc_root=23)),
-        ("reference signal", dict(n_cs=12)),
-        ("tb size", dict(tb_size=0)),
-        ("tb size", dict(tb_size=68)),
-        ("too many code blocks", dict(tb_size=200000, num_rb=100, rb_start=0)),
-        ("repetition", dict(tb_size=16, num_rb=15, rb_start=0)),
-        ("alignment", dict(out_addr=OUT_BASE + 0x10)),
-        ("harq region", dict(tb_size=30000, num_rb=100, rb_start=0)),
-        ("harq region", dict(harq_proc=64)),
-    ]
     proc = 30
-    for reason, fields in kinds:
-        values = dict(legal)
-        values.update(fields)
-        desc = rx.Descriptor(opcode=values.pop("opcode", rx.OP_DECODE),
-                             carrier=values.pop("carrier", 0),
-                             harq_proc=values.pop("harq_proc", proc),
-                             zc_root=values.pop("zc_root", values.pop("root")),
-                             out_addr=values.pop("out_addr", 0), **values)
-        proc += 1
-        entry = b.post(desc, 0, 0, 1)
+    for reason, fields in illegal_rules(b.config):
+        entry = b.post(illegal_descriptor(fields, proc), 0, 0, 1)
         b.expect_illegal(entry, reason)
+        proc += 1
 
     busy = decode_job(b, tb_size=480, num_rb=4, rb_start=0, proc=5, root=7, seed_idx=5)
     b.admit(busy)
@@ -2726,6 +2735,266 @@ def case_small_jobs_late(seed):
     return b
 
 
+REJECT_RING_LOG2 = 6
+REJECT_BUSY = dict(tb_size=64, num_rb=2, rb_start=10, root=3)
+REJECT_BUSY_SIZES = (64, 480, 488, 1000)
+
+
+class Rejections:
+    """Rejected descriptors in turn: one ILLEGAL rule after another, PROCESS_BUSY on a process
+    that a waiting job owns, and DESC_ERROR on the ring entries that answer a read error."""
+
+    def __init__(self, builder, rules, busy_proc=None, error_lines=()):
+        self.b = builder
+        self.rules = rules
+        self.busy_proc = busy_proc
+        self.error_lines = set(error_lines)
+        self.next_rule = 0
+        self.busy_count = 0
+        self.counts = {rx.ILLEGAL: 0, rx.PROCESS_BUSY: 0, rx.DESC_ERROR: 0}
+
+    def post(self, after_cpl, after_sf, stream_index, busy=False):
+        b = self.b
+        line = len(b.entries)
+        if line in self.error_lines:
+            # the read answers SLVERR, so the block never sees this legal descriptor
+            entry = decode_job(b, stream_index=stream_index, tb_size=40, num_rb=1,
+                               rb_start=99, proc=63, root=1, after_cpl=after_cpl,
+                               after_sf=after_sf)
+            b.reject(entry, rx.DESC_ERROR)
+            status = rx.DESC_ERROR
+        elif busy:
+            values = dict(REJECT_BUSY)
+            values["tb_size"] = REJECT_BUSY_SIZES[self.busy_count % len(REJECT_BUSY_SIZES)]
+            entry = decode_job(b, stream_index=stream_index, proc=self.busy_proc,
+                               ndi=self.busy_count % 2, after_cpl=after_cpl, after_sf=after_sf,
+                               **values)
+            self.busy_count += 1
+            if b.admit(entry) or entry.expect[0] != rx.PROCESS_BUSY:
+                raise AssertionError("%s: descriptor %d must be PROCESS_BUSY" % (b.name, line))
+            status = rx.PROCESS_BUSY
+        else:
+            reason, fields = self.rules[self.next_rule % len(self.rules)]
+            self.next_rule += 1
+            entry = b.post(illegal_descriptor(fields, 20 + line % 20), after_cpl, after_sf,
+                           stream_index)
+            b.expect_illegal(entry, reason)
+            status = rx.ILLEGAL
+        self.counts[status] += 1
+        return entry
+
+    def error_params(self, ring_log2):
+        """One ring entry answers SLVERR on its first reads, once for each listed line."""
+        slots = set(line % (1 << ring_log2) for line in self.error_lines)
+        if len(slots) != 1:
+            raise AssertionError("%s: the read errors must hit one ring entry" % self.b.name)
+        if sorted(self.error_lines) != [min(self.error_lines) + lap * (1 << ring_log2)
+                                        for lap in range(len(self.error_lines))]:
+            raise AssertionError("%s: the read errors must be on consecutive laps" % self.b.name)
+        self.b.params["ERR_READ_ADDR"] = "%x %d" % (DESC_BASE + 32 * slots.pop(),
+                                                    len(self.error_lines))
+
+
+def case_reject_many(seed):
+    b = CaseBuilder("reject_many", seed)
+    b.params["DESC_LOG2"] = REJECT_RING_LOG2
+    ring = 1 << REJECT_RING_LOG2
+    b.add_carrier(0, 600, 4, default_channel(seed))
+    b.check_status = True
+
+    # Two jobs of subframe 602 hold slots through every rejection, one of them owning process
+    # 5. The count is even so that a credit leak of two per rejection stops the fetch at zero.
+    # With an odd count it wraps past zero, which only a full slot table shows.
+    owner = decode_job(b, stream_index=2, tb_size=480, num_rb=4, rb_start=0, proc=5, root=7,
+                       seed_idx=5)
+    holder = decode_job(b, stream_index=2, tb_size=256, num_rb=2, rb_start=40, proc=6, root=13,
+                        n_cs=4, seed_idx=6)
+    owner_tx = b.transmit(owner)
+    b.transmit(holder)
+    waiting = [owner, holder]
+    for entry in waiting:
+        b.admit(entry)
+    error_line = 22
+    rejections = Rejections(b, illegal_rules(b.config), busy_proc=5,
+                            error_lines=(error_line, error_line + ring))
+
+    # one at a time, each posted after the completion of the one before
+    serial = 60
+    for position in range(serial):
+        rejections.post(position, 0, 2, busy=position % 10 == 9)
+    serial_end = len(b.entries)
+
+    # a burst from the marker of subframe 601, with four jobs of subframe 602 among the rejections
+    burst = 60
+    legal_positions = {16: (40, 1, 10, 41, 0), 32: (256, 2, 12, 42, 0), 48: (600, 5, 20, 43, 1),
+                       59: (1000, 6, 30, 44, 0)}
+    for position in range(burst):
+        if position in legal_positions:
+            tb_size, num_rb, rb_start, proc, modulation = legal_positions[position]
+            entry = decode_job(b, stream_index=2, tb_size=tb_size, num_rb=num_rb,
+                               rb_start=rb_start, modulation=modulation, proc=proc,
+                               root=1 + position % 5, n_cs=position % 12, seed_idx=position % 16,
+                               after_cpl=serial, after_sf=2)
+            b.transmit(entry)
+            if not b.admit(entry):
+                raise AssertionError("reject_many: descriptor %d must be admitted"
+                                     % b.entries.index(entry))
+            waiting.append(entry)
+        else:
+            rejections.post(serial, 2, 2, busy=position % 10 == 3)
+    rejections.error_params(REJECT_RING_LOG2)
+    rejected = len(b.entries) - len(waiting)
+    if rejections.counts[rx.ILLEGAL] < 100:
+        raise AssertionError("reject_many: at least 100 ILLEGAL descriptors are wanted")
+
+    # slots after each part: the two first jobs, then those and the four jobs of the burst
+    index_mask = (1 << (REJECT_RING_LOG2 + 1)) - 1
+    b.action_expect("QUEUE_LEVEL", 0, 0x7F, 2, after_cpl=serial)
+    b.action_expect("DESC_CONS", 0, 0x1FFF, serial_end & index_mask, after_cpl=serial)
+    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(0), after_cpl=serial)
+    b.action_expect("QUEUE_LEVEL", 0, 0x7F, len(waiting), after_cpl=rejected)
+    b.action_expect("DESC_CONS", 0, 0x1FFF, len(b.entries) & index_mask, after_cpl=rejected)
+    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(1),
+                    after_cpl=rejected)
+
+    # jobs of subframe 603 after every rejection, and a retransmission on process 5 once its
+    # owner has completed
+    final = []
+    for index, (tb_size, num_rb, rb_start, modulation) in enumerate(
+            ((40, 1, 0, 0), (120, 1, 1, 0), (976, 6, 2, 0), (1496, 10, 8, 0), (2800, 8, 18, 1),
+             (256, 2, 26, 0))):
+        entry = decode_job(b, stream_index=3, tb_size=tb_size, num_rb=num_rb, rb_start=rb_start,
+                           modulation=modulation, proc=45 + index, root=3 + index,
+                           n_cs=index, seed_idx=index, after_cpl=rejected, after_sf=3)
+        b.transmit(entry)
+        final.append(entry)
+    retx = decode_job(b, stream_index=3, tb_size=480, num_rb=4, rb_start=60, proc=5, rv=2,
+                      root=11, seed_idx=5, after_cpl=rejected + len(waiting))
+    b.transmit(retx, owner_tx.tb_bits)
+    b.render()
+
+    # the host posts no descriptor whose index would repeat that of the owner still in flight
+    if b.entries.index(retx) > 2 * ring:
+        raise AssertionError("reject_many: too many descriptors posted while the owner waits")
+
+    for entry in final:
+        if not b.admit(entry):
+            raise AssertionError("reject_many: descriptor %d must be admitted"
+                                 % b.entries.index(entry))
+    for entry in waiting:
+        if b.complete(entry).status != rx.OK:
+            raise AssertionError("reject_many: descriptor %d must pass" % b.entries.index(entry))
+    b.admit(retx)
+    if retx.mode != "RETX":
+        raise AssertionError("reject_many: the rejections must leave process 5 as its owner left it")
+    for entry in final + [retx]:
+        if b.complete(entry).status != rx.OK:
+            raise AssertionError("reject_many: descriptor %d must pass" % b.entries.index(entry))
+    b.notes.append("jobs 0 and 1 wait for subframe 602, job 0 on process 5; %d rejections"
+                   " follow one at a time, each posted after the completion of the one before,"
+                   " then a burst of %d descriptors from the marker of subframe 601 with four"
+                   " jobs of subframe 602 among them; in all %d ILLEGAL, %d PROCESS_BUSY on"
+                   " process 5 and %d DESC_ERROR (ring entry %d answers SLVERR on its first"
+                   " two reads); QUEUE_LEVEL, DESC_CONS and CAR_SUBFRAME are read after each"
+                   " part; six jobs of subframe 603 follow, and a retransmission on process 5"
+                   " after its owner's completion runs RETX"
+                   % (serial, burst, rejections.counts[rx.ILLEGAL],
+                      rejections.counts[rx.PROCESS_BUSY], rejections.counts[rx.DESC_ERROR],
+                      error_line % ring))
+    return b
+
+
+def case_reject_fill_slots(seed):
+    b = CaseBuilder("reject_fill_slots", seed)
+    b.params["DESC_LOG2"] = REJECT_RING_LOG2
+    ring = 1 << REJECT_RING_LOG2
+    slots = 64
+
+    # one code block per process, so that every slot and one more job have a process each
+    b.config.harq_stride = rx.CB_BYTES
+    b.config.harq_size = 128 * rx.CB_BYTES
+    b.add_carrier(0, 900, 5, default_channel(seed))
+    b.check_status = True
+    rules = illegal_rules(b.config) + [
+        ("harq region", dict(tb_size=8000, num_rb=50, rb_start=0))]
+    error_line = 13
+    rejections = Rejections(b, rules, error_lines=(error_line, error_line + ring))
+
+    # One job of subframe 901 holds a slot through the rejections and frees it before the
+    # fill. With an odd count a credit leak of two per rejection wraps past zero instead of
+    # stopping there, and only the fill shows the wrapped credit.
+    holder = decode_job(b, stream_index=1, tb_size=976, num_rb=6, rb_start=90, proc=100,
+                        root=37, n_cs=5, seed_idx=2)
+    b.transmit(holder)
+    b.admit(holder)
+
+    # one at a time, then a burst, all before the marker of subframe 901
+    serial = 56
+    for position in range(serial):
+        rejections.post(position, 0, 3)
+    for _ in range(60):
+        rejections.post(serial, 0, 3)
+    rejections.error_params(REJECT_RING_LOG2)
+    rejected = len(b.entries) - 1
+    if rejections.counts[rx.ILLEGAL] < 100:
+        raise AssertionError("reject_fill_slots: at least 100 ILLEGAL descriptors are wanted")
+    index_mask = (1 << (REJECT_RING_LOG2 + 1)) - 1
+    b.action_expect("QUEUE_LEVEL", 0, 0x7F, 1, after_cpl=rejected)
+    b.action_expect("DESC_CONS", 0, 0x1FFF, len(b.entries) & index_mask, after_cpl=rejected)
+    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(0),
+                    after_cpl=rejected)
+
+    # the slot table empty once the holder has completed, before the marker of subframe 903
+    b.action_expect("QUEUE_LEVEL", 0, 0x7F, 0, after_cpl=rejected + 1)
+    b.action_expect("STATUS", 0, 0x4, 0x4, after_cpl=rejected + 1)
+    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(2),
+                    after_cpl=rejected + 1)
+
+    # a job per slot and one more, posted at the marker of subframe 903 for subframe 904
+    first = len(b.entries)
+    jobs = [decode_job(b, stream_index=4, tb_size=40, num_rb=1, rb_start=rb, proc=rb,
+                       root=1 + rb % 10, n_cs=rb % 12, seed_idx=rb % 16,
+                       after_cpl=rejected + 1, after_sf=4) for rb in range(slots + 1)]
+    for entry in jobs:
+        b.transmit(entry)
+    b.render()
+    if b.complete(holder).status != rx.OK:
+        raise AssertionError("reject_fill_slots: the holder must pass")
+    for entry in jobs:
+        if not b.admit(entry):
+            raise AssertionError("reject_fill_slots: descriptor %d must be admitted"
+                                 % b.entries.index(entry))
+
+    # every slot taken and the last job not fetched, checked twice before subframe 904 starts
+    fetched = (first + slots) & index_mask
+    b.action_pause(10000, after_cpl=rejected + 1, after_sf=4)
+    for pause in (0, 5000):
+        if pause:
+            b.action_pause(pause)
+        b.action_expect("DESC_CONS", 0, 0x1FFF, fetched)
+        b.action_expect("QUEUE_LEVEL", 0, 0x7F, slots)
+        b.action_expect("STATUS", 0, 0x4, 0)
+    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(3))
+
+    for entry in jobs:
+        if b.complete(entry).status != rx.OK:
+            raise AssertionError("reject_fill_slots: descriptor %d must pass"
+                                 % b.entries.index(entry))
+    b.notes.append("job 0 waits for subframe 901; %d rejections before the marker of subframe"
+                   " 901, %d of them one at a time after the completion of the one before and"
+                   " the rest in a burst: %d ILLEGAL and %d DESC_ERROR (ring entry %d answers"
+                   " SLVERR on its first two reads); HARQ_STRIDE holds one code block and"
+                   " HARQ_SIZE 128 processes; after job 0 completes, %d QPSK jobs of TB 40 bits"
+                   " at M 1 are posted at the marker of subframe 903 for subframe 904, one per"
+                   " process and RB; 10,000 and 15,000 cycles later DESC_CONS must show %d of"
+                   " them fetched, QUEUE_LEVEL %d slots and CAR_SUBFRAME subframe 903; all %d"
+                   " then pass"
+                   % (rejected, serial, rejections.counts[rx.ILLEGAL],
+                      rejections.counts[rx.DESC_ERROR], error_line % ring, slots + 1, slots,
+                      slots, slots + 1))
+    return b
+
+
 CASES = {
     "qpsk_k40": case_qpsk_k40,
     "qpsk_small": case_qpsk_small,
@@ -2786,6 +3055,8 @@ CASES = {
     "qpp_unreduced_reduced": case_qpp_unreduced_reduced,
     "small_jobs_rate": case_small_jobs_rate,
     "small_jobs_late": case_small_jobs_late,
+    "reject_many": case_reject_many,
+    "reject_fill_slots": case_reject_fill_slots,
 }
 
 

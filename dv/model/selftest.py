@@ -508,7 +508,7 @@ def case_files_follow_the_contract():
         for row in rows("params.txt"):
             assert row[0] in ("SAMPLE_PERIOD", "MAX_CYCLES", "DRAM_LATENCY", "DRAM_LATENCY_MAX", "BACKPRESSURE",
                               "ERR_READ_ADDR", "ERR_WRITE_ADDR", "CAR_MUTE", "CPL_BASE", "CPL_LOG2",
-                              "RESET_AT_CYCLE", "RESET_WHEN_BUSY", "CASE_NOTE"), (name, row)
+                              "RESET_AT_CYCLE", "RESET_WHEN_BUSY", "DESC_LOG2", "CASE_NOTE"), (name, row)
         for row in rows("expect.txt"):
             if int(row[0]) not in (rx.OK, rx.CRC_FAIL):
                 assert int(row[5]) == 0, (name, row)
@@ -536,6 +536,13 @@ def killed_job_flags():
     assert mkcase.killed_flags("RETX", rx.RETX, True) == (retx_mask & ~rx.RETX, 0)
     assert mkcase.killed_flags("NEW", rx.NO_STORED_DATA, True, 0) == (retx_mask, rx.NO_STORED_DATA)
     assert mkcase.killed_flags("DISABLED", rx.DISABLED, True) == (retx_mask, rx.DISABLED)
+
+
+def changed(values, changes):
+    values = list(values)
+    for index, value in changes.items():
+        values[index] = value
+    return values
 
 
 @check
@@ -601,6 +608,9 @@ def cases_expect_their_outcomes():
         "qpp_unreduced_reduced": [0] * 5,
         "small_jobs_rate": [0] * 24,
         "small_jobs_late": [0] * 34,
+        "reject_many": changed([0, 0] + ([2] * 9 + [3]) * 6 + ([2] * 3 + [3] + [2] * 6) * 6
+                               + [0] * 7, {22: 4, 86: 4, 78: 0, 94: 0, 110: 0, 121: 0}),
+        "reject_fill_slots": changed([0] + [2] * 116, {13: 4, 77: 4}) + [0] * 65,
     }
     wanted_flags = {
         "harq_write_error": [0x02, 0x04, 0x04],
@@ -637,6 +647,9 @@ def cases_expect_their_outcomes():
         "encode_after_retx": [0x00, 0x08, 0x00],
         "encode_after_errors": [0x02, 0x00, 0x00, 0x01, 0x00, 0x04, 0x00, 0x04, 0x00, 0x00,
                                 0x08, 0x00],
+        "reject_many": changed([0x04] * 2 + [0x00] * 120,
+                               {78: 0x04, 94: 0x04, 110: 0x04, 121: 0x04}) + [0x04] * 6 + [0x08],
+        "reject_fill_slots": [0x04] + [0x00] * 116 + [0x04] * 65,
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
     for name, (_, path) in written_cases().items():
