@@ -1937,6 +1937,8 @@ module tb_ctl;
       7: begin
         // While the holder waits, its own descriptor is posted again, because the holder's
         // dispatch is checked against the last descriptor posted for its process.
+        // Once the holder has completed, its process is VALID, so the same NDI with another TB
+        // size is refused at the acquire.
         if (holder_owned) post(good(holder, 0, 130, d), ST_PROCESS_BUSY);
         else post(make_desc(1, 0, 0, 0, holder, 7, 0, 10, 5, 3, 2000, d, 40'h1000), ST_ILLEGAL);
       end
@@ -1958,6 +1960,7 @@ module tb_ctl;
     int acquires_before;
     logic [12:0] cons_mask;
     logic [12:0] want_cons;
+    int want_order[$];
     $display("[%0d] slot credits after rejections", cycle);
     reset_dut(7, 7);
     cons_mask = 13'((2 << desc_size) - 1);
@@ -2022,6 +2025,9 @@ module tb_ctl;
     end
     if (fe_order.size() != 66) fail($sformatf("%0d jobs dispatched want 66", fe_order.size()));
     if (fe_order != be_order) fail("front-end and back-end job orders differ");
+    want_order = '{HOLDER};
+    for (int j = 0; j < 65; j++) want_order.push_back(1100 + j);
+    if (fe_proc_order != want_order) fail("dispatch order after the rejections");
   endtask
 
   // completion status and flags from the result, the acquire answer and the harq flags
