@@ -2736,21 +2736,22 @@ def case_small_jobs_late(seed):
 
 
 REJECT_RING_LOG2 = 6
-REJECT_BUSY = dict(tb_size=64, num_rb=2, rb_start=10, root=3)
+REJECT_BUSY = dict(num_rb=2, rb_start=10, root=3)
 REJECT_BUSY_SIZES = (64, 480, 488, 1000)
 
 
 class Rejections:
-    """Rejected descriptors in turn: one ILLEGAL rule after another, PROCESS_BUSY on a process
-    that a waiting job owns, and DESC_ERROR on the ring entries that answer a read error."""
+    """Rejected descriptors in turn: one ILLEGAL rule after another, PROCESS_BUSY on the process
+    of a waiting job, ILLEGAL at the acquire of that process once its job has left it VALID, and
+    DESC_ERROR on the ring entries that answer a read error."""
 
-    def __init__(self, builder, rules, busy_proc=None, error_lines=()):
+    def __init__(self, builder, rules, proc=None, error_lines=()):
         self.b = builder
         self.rules = rules
-        self.busy_proc = busy_proc
+        self.proc = proc
         self.error_lines = set(error_lines)
         self.next_rule = 0
-        self.busy_count = 0
+        self.on_proc_count = 0
         self.counts = {rx.ILLEGAL: 0, rx.PROCESS_BUSY: 0, rx.DESC_ERROR: 0}
 
     def post(self, after_cpl, after_sf, stream_index, busy=False):
@@ -2764,12 +2765,8 @@ class Rejections:
             b.reject(entry, rx.DESC_ERROR)
             status = rx.DESC_ERROR
         elif busy:
-            values = dict(REJECT_BUSY)
-            values["tb_size"] = REJECT_BUSY_SIZES[self.busy_count % len(REJECT_BUSY_SIZES)]
-            entry = decode_job(b, stream_index=stream_index, proc=self.busy_proc,
-                               ndi=self.busy_count % 2, after_cpl=after_cpl, after_sf=after_sf,
-                               **values)
-            self.busy_count += 1
+            entry = self.on_proc(after_cpl, after_sf, stream_index, self.on_proc_count % 2,
+                                 REJECT_BUSY_SIZES)
             if b.admit(entry) or entry.expect[0] != rx.PROCESS_BUSY:
                 raise AssertionError("%s: descriptor %d must be PROCESS_BUSY" % (b.name, line))
             status = rx.PROCESS_BUSY
@@ -2781,6 +2778,26 @@ class Rejections:
             b.expect_illegal(entry, reason)
             status = rx.ILLEGAL
         self.counts[status] += 1
+        return entry
+
+    def post_same_ndi(self, owner, after_cpl, after_sf, stream_index):
+        """A descriptor with the NDI of owner and another TB_SIZE; expect_same_ndi gives its
+        outcome once the model has completed owner."""
+        sizes = [size for size in REJECT_BUSY_SIZES if size != owner.desc.tb_size]
+        return self.on_proc(after_cpl, after_sf, stream_index, owner.desc.ndi, sizes)
+
+    def expect_same_ndi(self, entry):
+        stored = self.b.table.entries[self.proc]
+        if stored.owner is not None or not stored.valid:
+            raise AssertionError("%s: process %d must be VALID and free" % (self.b.name, self.proc))
+        self.b.expect_illegal(entry, "tb size differs from the stored one")
+        self.counts[rx.ILLEGAL] += 1
+
+    def on_proc(self, after_cpl, after_sf, stream_index, ndi, sizes):
+        entry = decode_job(self.b, stream_index=stream_index, proc=self.proc, ndi=ndi,
+                           tb_size=sizes[self.on_proc_count % len(sizes)], after_cpl=after_cpl,
+                           after_sf=after_sf, **REJECT_BUSY)
+        self.on_proc_count += 1
         return entry
 
     def error_params(self, ring_log2):
@@ -2795,19 +2812,30 @@ class Rejections:
                                                     len(self.error_lines))
 
 
+def reject_reads(builder, checks, subframe, **trigger):
+    """Register reads after a part of the rejections, closed by CAR_SUBFRAME.
+
+    The pause lets CAR_SUBFRAME load a marker that the testbench has just sent. The reads fail
+    when they come after the next marker, instead of passing by chance."""
+    builder.action_pause(1000, **trigger)
+    for name, mask, value in checks:
+        builder.action_expect(name, 0, mask, value)
+    builder.action_expect("CAR_SUBFRAME", 0, 0x3FF, subframe)
+
+
 def case_reject_many(seed):
     b = CaseBuilder("reject_many", seed)
     b.params["DESC_LOG2"] = REJECT_RING_LOG2
     ring = 1 << REJECT_RING_LOG2
-    b.add_carrier(0, 600, 4, default_channel(seed))
+    index_mask = (2 << REJECT_RING_LOG2) - 1
+    b.add_carrier(0, 600, 5, default_channel(seed))
     b.check_status = True
+    carrier = b.carriers[0]
 
-    # Two jobs of subframe 602 hold slots through every rejection, one of them owning process
-    # 5. The count is even so that a credit leak of two per rejection stops the fetch at zero.
-    # With an odd count it wraps past zero, which only a full slot table shows.
-    owner = decode_job(b, stream_index=2, tb_size=480, num_rb=4, rb_start=0, proc=5, root=7,
+    # two jobs of subframe 603 hold slots through every rejection, one of them owning process 5
+    owner = decode_job(b, stream_index=3, tb_size=480, num_rb=4, rb_start=0, proc=5, root=7,
                        seed_idx=5)
-    holder = decode_job(b, stream_index=2, tb_size=256, num_rb=2, rb_start=40, proc=6, root=13,
+    holder = decode_job(b, stream_index=3, tb_size=256, num_rb=2, rb_start=40, proc=6, root=13,
                         n_cs=4, seed_idx=6)
     owner_tx = b.transmit(owner)
     b.transmit(holder)
@@ -2815,66 +2843,62 @@ def case_reject_many(seed):
     for entry in waiting:
         b.admit(entry)
     error_line = 22
-    rejections = Rejections(b, illegal_rules(b.config), busy_proc=5,
+    rejections = Rejections(b, illegal_rules(b.config), proc=5,
                             error_lines=(error_line, error_line + ring))
 
-    # one at a time, each posted after the completion of the one before
+    # one at a time from the start, read between the markers of subframes 601 and 602
     serial = 60
     for position in range(serial):
-        rejections.post(position, 0, 2, busy=position % 10 == 9)
-    serial_end = len(b.entries)
+        rejections.post(position, 0, 3, busy=position % 10 == 9)
+    reject_reads(b, [("QUEUE_LEVEL", 0x7F, 2), ("DESC_CONS", 0x1FFF, len(b.entries) & index_mask)],
+                 carrier.subframe_number(1), after_cpl=serial, after_sf=2)
 
-    # a burst from the marker of subframe 601, with four jobs of subframe 602 among the rejections
+    # A burst from the marker of subframe 602 with four jobs of subframe 603 among the
+    # rejections. It ends with two rejections, so its last completion follows the admission of
+    # its last job.
     burst = 60
     legal_positions = {16: (40, 1, 10, 41, 0), 32: (256, 2, 12, 42, 0), 48: (600, 5, 20, 43, 1),
-                       59: (1000, 6, 30, 44, 0)}
+                       57: (1000, 6, 30, 44, 0)}
     for position in range(burst):
         if position in legal_positions:
             tb_size, num_rb, rb_start, proc, modulation = legal_positions[position]
-            entry = decode_job(b, stream_index=2, tb_size=tb_size, num_rb=num_rb,
+            entry = decode_job(b, stream_index=3, tb_size=tb_size, num_rb=num_rb,
                                rb_start=rb_start, modulation=modulation, proc=proc,
                                root=1 + position % 5, n_cs=position % 12, seed_idx=position % 16,
-                               after_cpl=serial, after_sf=2)
+                               after_cpl=serial, after_sf=3)
             b.transmit(entry)
             if not b.admit(entry):
                 raise AssertionError("reject_many: descriptor %d must be admitted"
                                      % b.entries.index(entry))
             waiting.append(entry)
         else:
-            rejections.post(serial, 2, 2, busy=position % 10 == 3)
+            rejections.post(serial, 3, 3, busy=position % 10 == 3)
     rejections.error_params(REJECT_RING_LOG2)
     rejected = len(b.entries) - len(waiting)
     if rejections.counts[rx.ILLEGAL] < 100:
         raise AssertionError("reject_many: at least 100 ILLEGAL descriptors are wanted")
+    reject_reads(b, [("QUEUE_LEVEL", 0x7F, len(waiting)),
+                     ("DESC_CONS", 0x1FFF, len(b.entries) & index_mask)],
+                 carrier.subframe_number(2), after_cpl=rejected)
 
-    # slots after each part: the two first jobs, then those and the four jobs of the burst
-    index_mask = (1 << (REJECT_RING_LOG2 + 1)) - 1
-    b.action_expect("QUEUE_LEVEL", 0, 0x7F, 2, after_cpl=serial)
-    b.action_expect("DESC_CONS", 0, 0x1FFF, serial_end & index_mask, after_cpl=serial)
-    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(0), after_cpl=serial)
-    b.action_expect("QUEUE_LEVEL", 0, 0x7F, len(waiting), after_cpl=rejected)
-    b.action_expect("DESC_CONS", 0, 0x1FFF, len(b.entries) & index_mask, after_cpl=rejected)
-    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(1),
-                    after_cpl=rejected)
-
-    # jobs of subframe 603 after every rejection, and a retransmission on process 5 once its
+    # jobs of subframe 604 after every rejection, and a retransmission on process 5 once its
     # owner has completed
     final = []
     for index, (tb_size, num_rb, rb_start, modulation) in enumerate(
             ((40, 1, 0, 0), (120, 1, 1, 0), (976, 6, 2, 0), (1496, 10, 8, 0), (2800, 8, 18, 1),
              (256, 2, 26, 0))):
-        entry = decode_job(b, stream_index=3, tb_size=tb_size, num_rb=num_rb, rb_start=rb_start,
+        entry = decode_job(b, stream_index=4, tb_size=tb_size, num_rb=num_rb, rb_start=rb_start,
                            modulation=modulation, proc=45 + index, root=3 + index,
-                           n_cs=index, seed_idx=index, after_cpl=rejected, after_sf=3)
+                           n_cs=index, seed_idx=index, after_cpl=rejected, after_sf=4)
         b.transmit(entry)
         final.append(entry)
-    retx = decode_job(b, stream_index=3, tb_size=480, num_rb=4, rb_start=60, proc=5, rv=2,
+    retx = decode_job(b, stream_index=4, tb_size=480, num_rb=4, rb_start=60, proc=5, rv=2,
                       root=11, seed_idx=5, after_cpl=rejected + len(waiting))
     b.transmit(retx, owner_tx.tb_bits)
     b.render()
 
-    # the host posts no descriptor whose index would repeat that of the owner still in flight
-    if b.entries.index(retx) > 2 * ring:
+    # the descriptors posted while the owner is in flight keep clear of its ring index
+    if b.entries.index(final[-1]) - b.entries.index(owner) >= 2 * ring:
         raise AssertionError("reject_many: too many descriptors posted while the owner waits")
 
     for entry in final:
@@ -2886,18 +2910,20 @@ def case_reject_many(seed):
             raise AssertionError("reject_many: descriptor %d must pass" % b.entries.index(entry))
     b.admit(retx)
     if retx.mode != "RETX":
-        raise AssertionError("reject_many: the rejections must leave process 5 as its owner left it")
+        raise AssertionError("reject_many: the rejections must leave process 5 as its owner"
+                             " left it")
     for entry in final + [retx]:
         if b.complete(entry).status != rx.OK:
             raise AssertionError("reject_many: descriptor %d must pass" % b.entries.index(entry))
-    b.notes.append("jobs 0 and 1 wait for subframe 602, job 0 on process 5; %d rejections"
-                   " follow one at a time, each posted after the completion of the one before,"
-                   " then a burst of %d descriptors from the marker of subframe 601 with four"
-                   " jobs of subframe 602 among them; in all %d ILLEGAL, %d PROCESS_BUSY on"
-                   " process 5 and %d DESC_ERROR (ring entry %d answers SLVERR on its first"
-                   " two reads); QUEUE_LEVEL, DESC_CONS and CAR_SUBFRAME are read after each"
-                   " part; six jobs of subframe 603 follow, and a retransmission on process 5"
-                   " after its owner's completion runs RETX"
+    b.notes.append("jobs 0 and 1 wait for subframe 603, job 0 on process 5; %d rejections"
+                   " follow one at a time from the start, each posted after the completion of"
+                   " the one before, then a burst of %d descriptors from the marker of subframe"
+                   " 602 with four jobs of subframe 603 among them, the last two descriptors"
+                   " rejected; in all %d ILLEGAL, %d PROCESS_BUSY on process 5 and %d DESC_ERROR"
+                   " (ring entry %d answers SLVERR on its first two reads); QUEUE_LEVEL,"
+                   " DESC_CONS and CAR_SUBFRAME are read after each part, before the markers of"
+                   " subframes 602 and 603; six jobs of subframe 604 follow, and a"
+                   " retransmission on process 5 after its owner's completion runs RETX"
                    % (serial, burst, rejections.counts[rx.ILLEGAL],
                       rejections.counts[rx.PROCESS_BUSY], rejections.counts[rx.DESC_ERROR],
                       error_line % ring))
@@ -2908,90 +2934,95 @@ def case_reject_fill_slots(seed):
     b = CaseBuilder("reject_fill_slots", seed)
     b.params["DESC_LOG2"] = REJECT_RING_LOG2
     ring = 1 << REJECT_RING_LOG2
+    index_mask = (2 << REJECT_RING_LOG2) - 1
     slots = 64
 
     # one code block per process, so that every slot and one more job have a process each
     b.config.harq_stride = rx.CB_BYTES
     b.config.harq_size = 128 * rx.CB_BYTES
-    b.add_carrier(0, 900, 5, default_channel(seed))
+    b.add_carrier(0, 900, 6, default_channel(seed))
     b.check_status = True
+    carrier = b.carriers[0]
     rules = illegal_rules(b.config) + [
         ("harq region", dict(tb_size=8000, num_rb=50, rb_start=0))]
     error_line = 13
-    rejections = Rejections(b, rules, error_lines=(error_line, error_line + ring))
+    holder_proc = 100
+    rejections = Rejections(b, rules, proc=holder_proc,
+                            error_lines=(error_line, error_line + ring))
 
-    # One job of subframe 901 holds a slot through the rejections and frees it before the
-    # fill. With an odd count a credit leak of two per rejection wraps past zero instead of
-    # stopping there, and only the fill shows the wrapped credit.
-    holder = decode_job(b, stream_index=1, tb_size=976, num_rb=6, rb_start=90, proc=100,
+    # one job of subframe 902 holds a slot and owns its process through the rejections
+    holder = decode_job(b, stream_index=2, tb_size=976, num_rb=6, rb_start=90, proc=holder_proc,
                         root=37, n_cs=5, seed_idx=2)
     b.transmit(holder)
     b.admit(holder)
 
-    # one at a time, then a burst, all before the marker of subframe 901
+    # one at a time, then a burst, read between the markers of subframes 901 and 902
     serial = 56
+    burst = 60
     for position in range(serial):
-        rejections.post(position, 0, 3)
-    for _ in range(60):
-        rejections.post(serial, 0, 3)
+        rejections.post(position, 0, 2, busy=position % 10 == 9)
+    for position in range(burst):
+        rejections.post(serial, 0, 2, busy=position % 10 == 3)
     rejections.error_params(REJECT_RING_LOG2)
     rejected = len(b.entries) - 1
-    if rejections.counts[rx.ILLEGAL] < 100:
-        raise AssertionError("reject_fill_slots: at least 100 ILLEGAL descriptors are wanted")
-    index_mask = (1 << (REJECT_RING_LOG2 + 1)) - 1
-    b.action_expect("QUEUE_LEVEL", 0, 0x7F, 1, after_cpl=rejected)
-    b.action_expect("DESC_CONS", 0, 0x1FFF, len(b.entries) & index_mask, after_cpl=rejected)
-    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(0),
-                    after_cpl=rejected)
+    reject_reads(b, [("QUEUE_LEVEL", 0x7F, 1), ("DESC_CONS", 0x1FFF, len(b.entries) & index_mask)],
+                 carrier.subframe_number(1), after_cpl=rejected, after_sf=2)
 
-    # the slot table empty once the holder has completed, before the marker of subframe 903
-    b.action_expect("QUEUE_LEVEL", 0, 0x7F, 0, after_cpl=rejected + 1)
-    b.action_expect("STATUS", 0, 0x4, 0x4, after_cpl=rejected + 1)
-    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(2),
-                    after_cpl=rejected + 1)
+    # after the holder's completion, descriptors for its VALID process with its NDI and another
+    # TB_SIZE, then the slot table empty before the marker of subframe 904
+    same_ndi = [rejections.post_same_ndi(holder, rejected + 1, 0, 2) for _ in range(8)]
+    done = rejected + 1 + len(same_ndi)
+    reject_reads(b, [("QUEUE_LEVEL", 0x7F, 0), ("STATUS", 0x4, 0x4)], carrier.subframe_number(3),
+                 after_cpl=done)
 
-    # a job per slot and one more, posted at the marker of subframe 903 for subframe 904
+    # a job per slot and one more, posted at the marker of subframe 904 for subframe 905
     first = len(b.entries)
-    jobs = [decode_job(b, stream_index=4, tb_size=40, num_rb=1, rb_start=rb, proc=rb,
+    jobs = [decode_job(b, stream_index=5, tb_size=40, num_rb=1, rb_start=rb, proc=rb,
                        root=1 + rb % 10, n_cs=rb % 12, seed_idx=rb % 16,
-                       after_cpl=rejected + 1, after_sf=4) for rb in range(slots + 1)]
+                       after_cpl=done, after_sf=5) for rb in range(slots + 1)]
     for entry in jobs:
         b.transmit(entry)
     b.render()
     if b.complete(holder).status != rx.OK:
         raise AssertionError("reject_fill_slots: the holder must pass")
+    for entry in same_ndi:
+        rejections.expect_same_ndi(entry)
+    if rejections.counts[rx.ILLEGAL] < 100:
+        raise AssertionError("reject_fill_slots: at least 100 ILLEGAL descriptors are wanted")
     for entry in jobs:
         if not b.admit(entry):
             raise AssertionError("reject_fill_slots: descriptor %d must be admitted"
                                  % b.entries.index(entry))
 
-    # every slot taken and the last job not fetched, checked twice before subframe 904 starts
+    # every slot taken and the last job not fetched, checked twice before subframe 905 starts
     fetched = (first + slots) & index_mask
-    b.action_pause(10000, after_cpl=rejected + 1, after_sf=4)
+    b.action_pause(20000, after_cpl=done, after_sf=5)
     for pause in (0, 5000):
         if pause:
             b.action_pause(pause)
         b.action_expect("DESC_CONS", 0, 0x1FFF, fetched)
         b.action_expect("QUEUE_LEVEL", 0, 0x7F, slots)
         b.action_expect("STATUS", 0, 0x4, 0)
-    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, b.carriers[0].subframe_number(3))
+    b.action_expect("CAR_SUBFRAME", 0, 0x3FF, carrier.subframe_number(4))
 
     for entry in jobs:
         if b.complete(entry).status != rx.OK:
             raise AssertionError("reject_fill_slots: descriptor %d must pass"
                                  % b.entries.index(entry))
-    b.notes.append("job 0 waits for subframe 901; %d rejections before the marker of subframe"
-                   " 901, %d of them one at a time after the completion of the one before and"
-                   " the rest in a burst: %d ILLEGAL and %d DESC_ERROR (ring entry %d answers"
-                   " SLVERR on its first two reads); HARQ_STRIDE holds one code block and"
-                   " HARQ_SIZE 128 processes; after job 0 completes, %d QPSK jobs of TB 40 bits"
-                   " at M 1 are posted at the marker of subframe 903 for subframe 904, one per"
-                   " process and RB; 10,000 and 15,000 cycles later DESC_CONS must show %d of"
-                   " them fetched, QUEUE_LEVEL %d slots and CAR_SUBFRAME subframe 903; all %d"
-                   " then pass"
-                   % (rejected, serial, rejections.counts[rx.ILLEGAL],
-                      rejections.counts[rx.DESC_ERROR], error_line % ring, slots + 1, slots,
-                      slots, slots + 1))
+    b.notes.append("job 0 waits for subframe 902 on process %d; %d rejections follow, %d of"
+                   " them one at a time after the completion of the one before and the rest in"
+                   " a burst, with %d PROCESS_BUSY on process %d and %d DESC_ERROR (ring entry %d"
+                   " answers SLVERR on its first two reads), read before the marker of subframe"
+                   " 902; after job 0 completes, %d descriptors for process %d with its NDI and"
+                   " another TB_SIZE; in all %d ILLEGAL; HARQ_STRIDE holds one code block and"
+                   " HARQ_SIZE 128 processes; %d QPSK jobs of TB 40 bits at M 1 are posted at the"
+                   " marker of subframe 904 for subframe 905, one per process and RB; 20,000 and"
+                   " 25,000 cycles later DESC_CONS must show %d of them fetched, QUEUE_LEVEL %d"
+                   " slots and CAR_SUBFRAME subframe 904; all %d then pass"
+                   % (holder_proc, rejected, serial, rejections.counts[rx.PROCESS_BUSY],
+                      holder_proc, rejections.counts[rx.DESC_ERROR], error_line % ring,
+                      len(same_ndi), holder_proc, rejections.counts[rx.ILLEGAL], slots + 1,
+                      slots, slots, slots + 1))
     return b
 
 

@@ -609,8 +609,10 @@ def cases_expect_their_outcomes():
         "small_jobs_rate": [0] * 24,
         "small_jobs_late": [0] * 34,
         "reject_many": changed([0, 0] + ([2] * 9 + [3]) * 6 + ([2] * 3 + [3] + [2] * 6) * 6
-                               + [0] * 7, {22: 4, 86: 4, 78: 0, 94: 0, 110: 0, 121: 0}),
-        "reject_fill_slots": changed([0] + [2] * 116, {13: 4, 77: 4}) + [0] * 65,
+                               + [0] * 7, {22: 4, 86: 4, 78: 0, 94: 0, 110: 0, 119: 0}),
+        "reject_fill_slots": changed([0] + ([2] * 9 + [3]) * 5 + [2] * 6
+                                     + ([2] * 3 + [3] + [2] * 6) * 6 + [2] * 8,
+                                     {13: 4, 77: 4}) + [0] * 65,
     }
     wanted_flags = {
         "harq_write_error": [0x02, 0x04, 0x04],
@@ -648,8 +650,8 @@ def cases_expect_their_outcomes():
         "encode_after_errors": [0x02, 0x00, 0x00, 0x01, 0x00, 0x04, 0x00, 0x04, 0x00, 0x00,
                                 0x08, 0x00],
         "reject_many": changed([0x04] * 2 + [0x00] * 120,
-                               {78: 0x04, 94: 0x04, 110: 0x04, 121: 0x04}) + [0x04] * 6 + [0x08],
-        "reject_fill_slots": [0x04] + [0x00] * 116 + [0x04] * 65,
+                               {78: 0x04, 94: 0x04, 110: 0x04, 119: 0x04}) + [0x04] * 6 + [0x08],
+        "reject_fill_slots": [0x04] + [0x00] * 124 + [0x04] * 65,
     }
     assert sorted(wanted) == sorted(mkcase.CASES)
     for name, (_, path) in written_cases().items():
