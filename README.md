@@ -52,7 +52,7 @@ reference model and decoder performance notes in `dv/`. Software uses `sw/mh_bdm
   payload and internal valid/ready handshake is held until ready or the job's kill, with an
   assertion on each handshake in `mh_bdm`. Arrays above 4,096 bits sit behind RAM wrappers whose
   models behave like their macros.
-- **Verification.** 21 unit tests and 73 top-level cases, the latter written by the reference model
+- **Verification.** 21 unit tests and 75 top-level cases, the latter written by the reference model
   (`dv/model/mkcase.py`) and run against a memory with 120 cycles of latency, random traffic on fixed
   seeds among them, with proofs, protocol models, 160 mutants and gate-level runs on 14 netlists.
 
@@ -219,6 +219,10 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
   lowest slot first (interface specification, Order of service at 64 slots). `make unit T=ctl`
   reaches 70, because the first refill is admitted 16 cycles after the kill and admissions come 9
   cycles apart, so waits of 71 to 80 are argued only.
+- `reject_many` holds at most six slots, so a design that lost a slot at each PROCESS_BUSY
+  rejection would pass it. `reject_fill_slots` and `make unit T=ctl` fill every slot after such
+  rejections. Both cases see the fetches through `DESC_CONS` and `QUEUE_LEVEL` only, and
+  no check looks at the descriptor reads on the master port while every slot is held.
 - The deadline sweep's N + 1 bound for a waiting job whose subframe has been overwritten is proved
   at two job slots only (`make -C dv/formal ctl_bound`). At 64 slots it rests on `a_overwrite_bound`
   in `mh_ctl`, which `make unit T=ctl` and `make top T=lost_marker` reach.
