@@ -81,7 +81,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 | `make top-build` | both top-level simulators (`top_build_default`, `top_build_reduced` build one) | about 7 minutes | Verilator |
 | `make top_selftest`, `make top_all` | the testbench against its stand-in (three clean runs, eleven planted faults); every case in turn without the runner | not timed | top-level simulator |
 | `make seeds` | the random seeds outside `make test` (`SEEDS`, `ENC_SEEDS`, `WIDE_SEEDS`, `WIDE_MID_SEEDS`, `FULL_SEEDS`) under `make -j` | not timed | top-level simulator |
-| `make coverage` | every check of `make test` on instrumented builds, then each RTL folder against the targets; `make coverage-report` prints the report again with the uncovered lines | 99 minutes (`JOBS=2`, two cores, the test step of `.ci/run`) | Verilator, Python |
+| `make coverage` | every check of `make test` on instrumented builds, then each RTL folder against the targets; `make coverage-report` prints the report again with the uncovered lines | 76 minutes (`JOBS=2`, two cores, the test step of `.ci/run`) | Verilator, Python |
 | `make formal` | every proof and the broken copies that must fail | 10.2 minutes (`JOBS=8`), 14.6 (`JOBS=2`) | SymbiYosys, Bitwuzla, Yices, ABC |
 | `make -C dv/formal <proof>` | one proof or broken copy; `sim` and `lint` run and build the concurrent forms | 1 s to 4.6 minutes | as `make formal` |
 | `make mutants` | every row of `dv/mutants.tsv` against its test, in copies of the design | 11.6 minutes (`JOBS=8`), 16.4 (`JOBS=2`) | Verilator, Python |
@@ -127,12 +127,12 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Protocol models | no error | 2,475,024 and 65,267 states, no error; three broken copies fail | `make model` |
 | Formal proofs | every proof decided | every target proved, every broken copy fails; writer's 8-cycle step for rings of 2 and 4,096 entries | `make formal` |
 | Mutants | at least 8 rows a unit, 12 for mh_tdec, mh_ctl, mh_harq and mh_rrec; each survivor killed or proved equivalent, at most two waived | 160 rows (126 drawn, 24 chosen, 10 restored): 141 caught, 19 proved equivalent (5 eqy, 7 Yosys induction, 7 SymbiYosys miters), none surviving or waived | `make mutants`, `make mutants-eqy` |
-| Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 95 tests passed, `idft_empty` failed as listed | `make coverage` |
+| Coverage | 90 % of lines and branches a unit, every cover point | 100 % of lines and branches in every RTL folder; 86 of 86 cover points; 97 tests passed, `idft_empty` failed as listed | `make coverage` |
 | Unit timing, ASAP7 slow corner, before placement, port budgets of `syn/port_budgets.txt` | 2.504 ns | met in every unit: mh_harq +115, mh_bus +118, mh_enc +169 (105,088 cells), mh_rrec +182, mh_regs +193, mh_ctl +196, mh_tdec with its sub-modules kept +196 (287,314 cells, 277 macros), mh_demap +200, mh_chest with its sub-modules kept +235, mh_idft +250 (335,917 cells), mh_crc +277, mh_eq +312, mh_fft +420, mh_ingress +502 | `make synth UNIT=<module>`, with `MH_PARTS=1 MH_SYNTH_TAG=_parts` where the sub-modules are kept |
 | Whole-design timing, unit netlists linked, before placement | 2.504 ns | met, worst +539 ps (in mh_rrec), into mh_ctl +655, into mh_rrec +843, no failing endpoint; 1,357,184 cells, 155,095 flip-flops, 483 macros, 626,579 µm²; unbuffered reset +207 ps; mh_tdec, mh_chest and mh_idft with their sub-modules kept | `make synth-whole MH_PARTS=1` |
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
-| `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 99 minutes (5,934 s, 198 processor minutes), with no layout or synthesis beside it: every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, every coverage target met, mutants 140 caught and 19 proved | `.ci/run` |
+| `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 76 minutes (4,585 s, 152 processor minutes), with no layout or synthesis beside it: every step passed, 97 passed, 0 failed, `idft_empty` failed as listed, every coverage target met, mutants 141 caught and 19 proved | `.ci/run` |
 | `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 37 minutes (2,201 s, 229 processor minutes): every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 140 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
@@ -298,10 +298,9 @@ are laid out by parts. One unit test, `idft_empty`, is listed in `dv/known_failu
 - The encoder selects about 11.6 bits a cycle, so a K = 6,144 block of more than about 70,000 bits
   takes over 6,144 cycles (worked out, not measured). No legal job has E_r equal to the circular
   buffer, so that case is untested.
-- On two cores `.ci/run` took 99 minutes, within the 120 minutes of a CI run but above the 75 set for
-  a two-core machine and the half hour aimed at. Its test step (`make coverage`, 99 minutes) takes
-  nearly all of it, and the other steps run beside it. The run took about 1.6 times the processor
-  time of the previous run of nearly the same tests, and the cause was not traced.
+- On two cores `.ci/run` took 76 minutes, within the 120 minutes of a CI run but above the 75 set for
+  a two-core machine and the half hour aimed at. Its test step (`make coverage`, 76 minutes) takes
+  nearly all of it, and the other steps run beside it.
   `make bler-rtl`, `make fullload` and `make toff-sweep` stay outside CI for their run time.
 - `make mutants` prints beside a caught row the first line of its test log that mentions a
   difference, which for rows 11, 164 and 170 is a line that reports none. The verdict comes from the
