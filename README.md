@@ -70,7 +70,7 @@ without failing the run. Times are from a shared eight-core machine unless marke
 
 | target | what it does | how long | needs |
 |---|---|---|---|
-| `.ci/run` | the CI run above | 37 minutes (`JOBS=4`, eight cores) | Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and Yices, eqy, rumur, ccache, cc, Python |
+| `.ci/run` | the CI run above | 27 minutes (`JOBS=4`, eight cores) | Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and Yices, eqy, rumur, ccache, cc, Python |
 | `make` | `make lint`, `make test`, `make elab` | as its parts | as its parts |
 | `make test` | every unit test, the model's self-test, `make top_selftest` and every top-level case | not timed alone | Verilator, Python with NumPy and SciPy |
 | `make lint`, `make elab` | Verilator `-Wall` and slang on both builds and on `mh_tdec` at 2, 4 and 8 engines; Yosys checks for latches, loops, undriven and multiply driven nets | 2.7 minutes with the next two | Verilator 5, slang, Yosys with `read_slang` |
@@ -133,7 +133,7 @@ Each target is the requirement's figure, and each value was measured by the targ
 | Layout | routed, no DRC violation, no negative setup slack at WC or hold slack at BC | per unit below | `make pnr UNIT=<module>` |
 | Gate level | unit test passes on the netlist, every control output known after reset from X | unit tests pass on all fourteen netlists, mh_chest and mh_rrec printing the RTL run's lines, mh_harq's up to a stall 6 cycles shorter; a top-level case equals the RTL run on all fourteen (among them `qpsk_small` on mh_idft and mh_tdec, `qpsk_4car` and `qpsk_small` on mh_chest, both halves of `encode_roundtrip` on mh_enc, `output_error` on mh_crc and mh_ctl); reset from X passes on all fourteen, mh_idft watched 1,300 cycles | `make gls`, `gls-reset`, `gls-top` |
 | `.ci/run`, two cores (`taskset`, `JOBS=2`, clean clone, empty HOME) | at most 75 minutes, half an hour aimed at | 76 minutes (4,585 s, 152 processor minutes), with no layout or synthesis beside it: every step passed, 97 passed, 0 failed, `idft_empty` failed as listed, every coverage target met, mutants 141 caught and 19 proved | `.ci/run` |
-| `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 37 minutes (2,201 s, 229 processor minutes): every step passed, 95 passed, 0 failed, `idft_empty` failed as listed, mutants 140 caught and 19 proved | `.ci/run` |
+| `.ci/run`, four jobs on eight cores (`JOBS=4`, clean clone, empty HOME) | at most 120 minutes, half an hour aimed at | 27 minutes (1,647 s, 165 processor minutes): every step passed, 97 passed, 0 failed, `idft_empty` failed as listed, mutants 141 caught and 19 proved | `.ci/run` |
 
 Every layout was made by `make pnr` with the stock flow and signed off by `pnr-report` against the
 port budgets of `syn/port_budgets.txt`. mh_demap, mh_chest_stream and the parts whose budgets moved
