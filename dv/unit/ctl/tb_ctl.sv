@@ -1053,17 +1053,22 @@ module tb_ctl;
     return 256'(d);
   endfunction
 
-  task automatic post(input logic [255:0] d, input status_e status);
+  // memory word of the ring entry that the next descriptor is written to
+  function automatic logic [34:0] next_desc_word();
     logic [12:0] mask;
+    mask = 13'((1 << desc_size) - 1);
+    return 35'((DESC_BASE + 40'({27'd0, desc_prod & mask} << 5)) >> 5);
+  endfunction
+
+  task automatic post(input logic [255:0] d, input status_e status);
     job_expect_t e;
     desc_t dd;
-    dd   = desc_t'(d);
-    mask = 13'((1 << desc_size) - 1);
+    dd = desc_t'(d);
     // the host never posts more than the ring holds
     while (((desc_prod - desc_cons) & ((2 << desc_size) - 1)) >= (1 << desc_size)) begin
       @(posedge i_clk);
     end
-    mem[(DESC_BASE+40'({27'd0, desc_prod&mask}<<5))>>5] = d;
+    mem[next_desc_word()] = d;
     e.proc = int'(dd.harq_proc);
     e.status = status;
     e.done = 1'b0;
@@ -1924,7 +1929,6 @@ module tb_ctl;
   task automatic post_rejected(input int kind, input int proc, input int holder,
                                input logic holder_owned);
     logic [31:0] d;
-    logic [12:0] mask;
     d = far_deadline();
     case (kind)
       0: post(make_desc(0, 0, 0, 0, proc, 7, 0, 10, 5, 3, 1000, d, 40'h1000), ST_ILLEGAL);
@@ -1943,8 +1947,7 @@ module tb_ctl;
         else post(make_desc(1, 0, 0, 0, holder, 7, 0, 10, 5, 3, 2000, d, 40'h1000), ST_ILLEGAL);
       end
       default: begin
-        mask = 13'((1 << desc_size) - 1);
-        read_error[(DESC_BASE+40'({27'd0, desc_prod&mask}<<5))>>5] = 1;
+        read_error[next_desc_word()] = 1;
         post(good(proc, 0, 7, d), ST_DESC_ERROR);
       end
     endcase
