@@ -1620,7 +1620,6 @@ def case_illegal_owned(seed):
     owner_tx = b.transmit(owner)
 
     # every rule checked before the process is looked up, broken on the owned process 5
-    legal = dict(tb_size=64, num_rb=2, rb_start=10, root=3, seed_idx=0, harq_proc=5)
     kinds = [
         ("opcode", dict(opcode=0)),
         ("carrier disabled", dict(carrier=3)),
@@ -1639,13 +1638,7 @@ def case_illegal_owned(seed):
     ]
     rejected = []
     for reason, fields in kinds:
-        values = dict(legal)
-        values.update(fields)
-        desc = rx.Descriptor(opcode=values.pop("opcode", rx.OP_DECODE),
-                             carrier=values.pop("carrier", 0),
-                             zc_root=values.pop("zc_root", values.pop("root")),
-                             out_addr=values.pop("out_addr", 0), **values)
-        rejected.append((b.post(desc, 1, 0, 3), reason))
+        rejected.append((b.post(illegal_descriptor(fields, 5), 1, 0, 3), reason))
 
     # legal descriptors on owned processes: the stored TB_SIZE rule is not reached on process 6
     busy_new = decode_job(b, stream_index=3, tb_size=64, num_rb=2, rb_start=10, proc=5, root=3,
